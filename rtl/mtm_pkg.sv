@@ -1,0 +1,251 @@
+package mtm_pkg;
+
+  // build selection
+`ifdef MTM_BUILD_FORMAL
+  localparam int unsigned NumPorts = 2;
+  localparam int unsigned NumBanks = 6;
+  localparam int unsigned BankWords = 8;
+  localparam int unsigned FixedBanks = 1;
+  localparam int unsigned MaxFrameBytes = 28;
+  localparam int unsigned MinFrameBytes = 4;
+`elsif MTM_BUILD_SMALL
+  localparam int unsigned NumPorts = 8;
+  localparam int unsigned NumBanks = 64;
+  localparam int unsigned BankWords = 512;
+  localparam int unsigned FixedBanks = 2;
+  localparam int unsigned MaxFrameBytes = 1522;
+  localparam int unsigned MinFrameBytes = 64;
+`else
+  localparam int unsigned NumPorts = 16;
+  localparam int unsigned NumBanks = 128;
+  localparam int unsigned BankWords = 512;
+  localparam int unsigned FixedBanks = 2;
+  localparam int unsigned MaxFrameBytes = 1522;
+  localparam int unsigned MinFrameBytes = 64;
+`endif
+
+  // word and frame geometry
+  localparam int unsigned WordBits = 32;
+  localparam int unsigned WordBytes = 4;
+  localparam int unsigned MaxFrameWords = (MaxFrameBytes + WordBytes - 1) / WordBytes + 1;
+  localparam int unsigned NumStreams = 64;
+  localparam int unsigned StagingWords = 1024;
+
+  // queues, contexts and banks
+  localparam int unsigned NumQueues = 2 * NumPorts;
+  localparam int unsigned NumContexts = 2 * NumPorts;
+  localparam int unsigned NumFixedBanks = NumQueues * FixedBanks;
+  localparam int unsigned NumPoolBanks = NumBanks - NumFixedBanks;
+  localparam int unsigned SegWords = FixedBanks * BankWords;
+  localparam int unsigned MaxQueueWords = SegWords + NumPoolBanks * BankWords;
+
+  // widths
+  localparam int unsigned PortW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned QueueW = $clog2(NumQueues);
+  localparam int unsigned CtxW = $clog2(NumContexts);
+  localparam int unsigned BankW = $clog2(NumBanks);
+  localparam int unsigned RowW = $clog2(BankWords);
+  localparam int unsigned SegW = $clog2(SegWords);
+  localparam int unsigned VposW = $clog2(2 * MaxQueueWords);
+  localparam int unsigned LenW = 11;
+  localparam int unsigned RsvW = 9;
+  localparam int unsigned StreamW = $clog2(NumStreams);
+  localparam int unsigned ITimeW = 9;
+  localparam int unsigned ITimeLsb = 6;
+  localparam int unsigned AgeW = 10;
+  localparam int unsigned ApbAddrW = 16;
+
+  // cut-through timing
+  localparam int unsigned CtLatency = 11;
+  localparam int unsigned CtStartAge = CtLatency - 2;
+
+  typedef logic [PortW-1:0] port_t;
+  typedef logic [NumPorts-1:0] portmap_t;
+  typedef logic [QueueW-1:0] queue_t;
+  typedef logic [CtxW-1:0] ctx_t;
+  typedef logic [BankW-1:0] bank_t;
+  typedef logic [RowW-1:0] row_t;
+  typedef logic [VposW-1:0] vpos_t;
+  typedef logic [LenW-1:0] len_t;
+  typedef logic [RsvW-1:0] rsv_t;
+  typedef logic [StreamW-1:0] stream_t;
+  typedef logic [ITimeW-1:0] itime_t;
+  typedef logic [AgeW-1:0] age_t;
+  typedef logic [WordBits-1:0] word_t;
+  typedef logic [WordBytes-1:0] keep_t;
+
+  typedef enum logic {
+    ClassBestEffort = 1'b0,
+    ClassScheduled  = 1'b1
+  } class_e;
+
+  // ingress tuser, sampled on the first beat except fcs_error on the last
+  typedef struct packed {
+    logic     fcs_error;
+    stream_t  stream;
+    class_e   cls;
+    portmap_t dest;
+  } ing_user_t;
+
+  // egress tuser
+  typedef struct packed {
+    itime_t itime;
+    logic   errored;
+  } egr_user_t;
+
+  localparam int unsigned IngUserW = $bits(ing_user_t);
+  localparam int unsigned EgrUserW = $bits(egr_user_t);
+
+  // frame header word
+  typedef struct packed {
+    itime_t itime;
+    logic   mcref;
+    logic   errored;
+    logic   open;
+    rsv_t   rsv_words;
+    len_t   len_bytes;
+  } header_t;
+
+  // stream table entry
+  typedef struct packed {
+    logic enable;
+    len_t max_len;
+  } stream_cfg_t;
+
+  // ingress to reserve
+  typedef struct packed {
+    logic  valid;
+    port_t dest;
+    rsv_t  words;
+  } sched_rsv_req_t;
+
+  typedef struct packed {
+    logic valid;
+    logic ok;
+  } sched_rsv_rsp_t;
+
+  typedef struct packed {
+    logic     valid;
+    portmap_t dest;
+    rsv_t     words;
+  } be_rsv_req_t;
+
+  typedef enum logic [1:0] {
+    RsvOk        = 2'd0,
+    RsvQueueFull = 2'd1,
+    RsvPoolFull  = 2'd2,
+    RsvRingDrop  = 2'd3
+  } rsv_status_e;
+
+  typedef struct packed {
+    logic        valid;
+    rsv_status_e status;
+    portmap_t    accepted;
+  } be_rsv_rsp_t;
+
+  typedef struct packed {
+    logic   valid;
+    class_e cls;
+    logic   last;
+    logic   rewrite;
+    word_t  data;
+  } wr_req_t;
+
+  // reserve to bank array and egress
+  typedef struct packed {
+    logic  en;
+    bank_t bank;
+    row_t  row;
+  } bank_cmd_t;
+
+  typedef struct packed {
+    logic    valid;
+    vpos_t   base;
+    logic    done;
+    header_t final_hdr;
+    age_t    age;
+  } head_status_t;
+
+  // egress to gate
+  typedef struct packed {
+    logic valid;
+    len_t len_bytes;
+  } gate_query_t;
+
+  typedef struct packed {
+    logic sched_open;
+    logic be_open;
+    logic be_fits;
+    logic be_never_fits;
+  } gate_status_t;
+
+  typedef struct packed {
+    logic   valid;
+    class_e cls;
+    len_t   len_bytes;
+  } tx_start_t;
+
+  // register window forwarded to the gate units
+  typedef struct packed {
+    logic                valid;
+    logic                write;
+    logic [ApbAddrW-1:0] addr;
+    word_t               wdata;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic  ready;
+    logic  error;
+    word_t rdata;
+  } reg_rsp_t;
+
+  // event pulses for the counters
+  typedef struct packed {
+    logic frame_in;
+    logic staging_full;
+    logic fcs_error;
+    logic runt;
+    logic oversize;
+    logic bad_tkeep;
+    logic bad_dest;
+    logic bad_stream;
+    logic sched_full;
+    logic be_full;
+    logic pool_full;
+    logic ring_drop;
+    logic truncated;
+    logic reset_discard;
+  } ing_evt_t;
+
+  typedef struct packed {
+    logic frame_out;
+    logic ct_errored;
+    logic ct_skipped;
+    logic underrun;
+    logic too_long;
+  } egr_evt_t;
+
+  // queue and context numbering
+  function automatic queue_t queue_of(class_e cls, port_t port);
+    return queue_t'({cls, port});
+  endfunction
+
+  function automatic ctx_t ctx_of(class_e cls, port_t port);
+    return ctx_t'({cls, port});
+  endfunction
+
+  // fixed segment striping
+  function automatic bank_t fixed_bank(queue_t q, vpos_t v);
+    return bank_t'(int'(q) * FixedBanks + int'(v) % FixedBanks);
+  endfunction
+
+  function automatic row_t fixed_row(vpos_t v);
+    return row_t'((int'(v) / FixedBanks) % BankWords);
+  endfunction
+
+  // words reserved for a frame, header included
+  function automatic rsv_t words_of(len_t len_bytes);
+    return rsv_t'((int'(len_bytes) + WordBytes - 1) / WordBytes + 1);
+  endfunction
+
+endpackage
