@@ -1,0 +1,381 @@
+module tb_mtm_regs;
+  import mtm_pkg::*;
+
+  localparam int unsigned GateDelay = 3;
+  localparam int unsigned Seed = 32'h5eed_0002;
+  localparam word_t ExpectedId = 32'h4D54_4D01;
+`ifdef MTM_BUILD_SMALL
+  localparam word_t ExpectedBuild = 32'h0002_0608;
+`else
+  localparam word_t ExpectedBuild = 32'h0002_0710;
+`endif
+  localparam word_t PortMask = word_t'((64'd1 << NumPorts) - 1);
+  localparam logic [15:0] AddrIngressEn = 16'h0008;
+  localparam logic [15:0] AddrEgressEn = 16'h000C;
+  localparam word_t StreamEnable = 32'h8000_0000;
+
+  logic                         clk;
+  logic                         rst_raw_n;
+  logic                         rst_n;
+  logic                         psel;
+  logic                         penable;
+  logic                         pwrite;
+  logic        [  ApbAddrW-1:0] paddr;
+  word_t                        pwdata;
+  keep_t                        pstrb;
+  logic                         pready;
+  word_t                        prdata;
+  logic                         pslverr;
+  stream_cfg_t [NumStreams-1:0] stream_cfg;
+  portmap_t                     ingress_en;
+  portmap_t                     egress_en;
+  ing_evt_t    [  NumPorts-1:0] ing_evt;
+  egr_evt_t    [  NumPorts-1:0] egr_evt;
+  reg_req_t                     gate_req;
+  reg_rsp_t    [  NumPorts-1:0] gate_rsp;
+
+  mtm_reset_sync u_reset_sync (
+      .clk_i (clk),
+      .rst_ni(rst_raw_n),
+      .rst_no(rst_n)
+  );
+
+  mtm_regs dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .psel_i      (psel),
+      .penable_i   (penable),
+      .pwrite_i    (pwrite),
+      .paddr_i     (paddr),
+      .pwdata_i    (pwdata),
+      .pstrb_i     (pstrb),
+      .pprot_i     (3'b000),
+      .pready_o    (pready),
+      .prdata_o    (prdata),
+      .pslverr_o   (pslverr),
+      .stream_cfg_o(stream_cfg),
+      .ingress_en_o(ingress_en),
+      .egress_en_o (egress_en),
+      .ing_evt_i   (ing_evt),
+      .egr_evt_i   (egr_evt),
+      .gate_req_o  (gate_req),
+      .gate_rsp_i  (gate_rsp)
+  );
+
+  // narrow counter for the saturation check
+  localparam int unsigned SmallWidth = 4;
+  logic                  small_inc;
+  logic                  small_clear;
+  logic [SmallWidth-1:0] small_count;
+
+  mtm_regs_counter #(
+      .Width(SmallWidth)
+  ) u_small_counter (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .inc_i  (small_inc),
+      .clear_i(small_clear),
+      .count_o(small_count)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // gate model, answers GateDelay cycles after the request appears
+  int unsigned gate_wait;
+  bit          gate_answered;
+  int unsigned gate_requests;
+  reg_req_t    gate_seen;
+
+  function automatic int unsigned gate_port_of(logic [ApbAddrW-1:0] addr);
+    return (int'(addr) - 32'h8000) >> 10;
+  endfunction
+
+  function automatic word_t gate_data_of(logic [ApbAddrW-1:0] addr);
+    return {16'h6a7e, addr};
+  endfunction
+
+  always @(negedge clk) begin
+    gate_rsp = '0;
+    if (!gate_req.valid) begin
+      gate_wait     = 0;
+      gate_answered = 1'b0;
+    end else if (!gate_answered) begin
+      if (gate_wait == 0) begin
+        gate_requests++;
+        gate_seen = gate_req;
+      end
+      if (gate_wait == GateDelay) begin
+        gate_rsp[gate_port_of(gate_req.addr)] = '{ready: 1'b1, error: gate_req.addr[9:0] == 10'h3fc,
+                                                  rdata: gate_data_of(gate_req.addr)};
+        gate_answered = 1'b1;
+      end
+      gate_wait++;
+    end
+  end
+
+  // APB master
+  task automatic apb(input bit write, input logic [ApbAddrW-1:0] addr, input word_t wdata,
+                     input keep_t strb, output word_t rdata, output bit err,
+                     output int unsigned waits);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = write ? strb : '0;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    while (!pready) begin
+      if (waits > 100) $fatal(1, "no PREADY for address %h", addr);
+      @(negedge clk);
+      waits++;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic expect_read(input logic [ApbAddrW-1:0] addr, input word_t expected);
+    word_t rdata;
+    bit err;
+    int unsigned waits;
+    apb(1'b0, addr, '0, '0, rdata, err, waits);
+    if (err || rdata !== expected || waits != 0) begin
+      $fatal(1, "read %h: data %h err %0d waits %0d, expected %h", addr, rdata, err, waits,
+             expected);
+    end
+  endtask
+
+  task automatic expect_write(input logic [ApbAddrW-1:0] addr, input word_t wdata,
+                              input keep_t strb, input bit expected_err);
+    word_t rdata;
+    bit err;
+    int unsigned waits;
+    apb(1'b1, addr, wdata, strb, rdata, err, waits);
+    if (err != expected_err || waits != 0) begin
+      $fatal(1, "write %h = %h strb %b: err %0d waits %0d, expected err %0d", addr, wdata, strb,
+             err, waits, expected_err);
+    end
+  endtask
+
+  task automatic expect_read_error(input logic [ApbAddrW-1:0] addr);
+    word_t rdata;
+    bit err;
+    int unsigned waits;
+    apb(1'b0, addr, '0, '0, rdata, err, waits);
+    if (!err || rdata !== '0 || waits != 0) begin
+      $fatal(1, "read %h: err %0d data %h waits %0d, expected PSLVERR", addr, err, rdata, waits);
+    end
+  endtask
+
+  function automatic logic [ApbAddrW-1:0] ing_count_addr(int unsigned port, int unsigned index);
+    return ApbAddrW'(32'h1000 + 32'h80 * port + 4 * index);
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] egr_count_addr(int unsigned port, int unsigned index);
+    return ApbAddrW'(32'h1040 + 32'h80 * port + 4 * index);
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] stream_addr(int unsigned stream);
+    return ApbAddrW'(32'h0100 + 4 * stream);
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] gate_addr(int unsigned port, int unsigned offset);
+    return ApbAddrW'(32'h8000 + 32'h400 * port + offset);
+  endfunction
+
+  task automatic pulse_ing(input int unsigned port, input int unsigned index,
+                           input int unsigned count);
+    repeat (count) begin
+      @(negedge clk);
+      ing_evt[port][index] = 1'b1;
+      @(negedge clk);
+      ing_evt[port][index] = 1'b0;
+    end
+  endtask
+
+  initial begin
+    word_t rdata;
+    bit err;
+    int unsigned waits;
+    int unsigned release_edges;
+
+    void'($urandom(Seed));
+    psel        = 1'b0;
+    penable     = 1'b0;
+    pwrite      = 1'b0;
+    paddr       = '0;
+    pwdata      = '0;
+    pstrb       = '0;
+    ing_evt     = '0;
+    egr_evt     = '0;
+    small_inc   = 1'b0;
+    small_clear = 1'b0;
+
+    // reset, with the bus trying to access
+    rst_raw_n   = 1'b0;
+    #1;
+    if (rst_n !== 1'b0) $fatal(1, "synchronized reset not asserted asynchronously");
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      if (pready !== 1'b0 || pslverr !== 1'b0 || gate_req.valid !== 1'b0) begin
+        $fatal(1, "PREADY, PSLVERR or gate request high in reset");
+      end
+    end
+    rst_raw_n = 1'b1;
+    psel = 1'b0;
+    penable = 1'b0;
+    release_edges = 0;
+    while (rst_n !== 1'b1) begin
+      @(posedge clk);
+      #1;
+      release_edges++;
+    end
+    if (release_edges != 2) $fatal(1, "reset released after %0d edges", release_edges);
+
+    // reset values
+    expect_read(16'h0000, ExpectedId);
+    expect_read(16'h0004, ExpectedBuild);
+    expect_read(AddrIngressEn, PortMask);
+    expect_read(AddrEgressEn, PortMask);
+    if (ingress_en !== '1 || egress_en !== '1) $fatal(1, "enable outputs not all ones");
+    if (stream_cfg !== '0) $fatal(1, "stream table not cleared");
+    for (int unsigned s = 0; s < NumStreams; s += 21) expect_read(stream_addr(s), '0);
+    expect_read(stream_addr(NumStreams - 1), '0);
+    expect_read(ing_count_addr(0, 0), '0);
+    expect_read(ing_count_addr(NumPorts - 1, $bits(ing_evt_t) - 1), '0);
+    expect_read(egr_count_addr(NumPorts - 1, $bits(egr_evt_t) - 1), '0);
+
+    // enables
+    expect_write(AddrIngressEn, 32'hffff_a5a5, 4'b1111, 1'b0);
+    expect_read(AddrIngressEn, 32'hffff_a5a5 & PortMask);
+    if (ingress_en !== portmap_t'(32'hffff_a5a5)) $fatal(1, "ingress_en_o %h", ingress_en);
+    expect_write(AddrEgressEn, 32'h0000_5a5a, 4'b1111, 1'b0);
+    expect_read(AddrEgressEn, 32'h0000_5a5a & PortMask);
+    if (egress_en !== portmap_t'(32'h0000_5a5a)) $fatal(1, "egress_en_o %h", egress_en);
+    expect_write(AddrEgressEn, 32'h0, 4'b0111, 1'b1);
+    expect_write(AddrEgressEn, 32'h0, 4'b0000, 1'b1);
+    expect_read(AddrEgressEn, 32'h0000_5a5a & PortMask);
+
+    // stream table
+    expect_write(stream_addr(5), StreamEnable | 32'd1522, 4'b1111, 1'b0);
+    expect_read(stream_addr(5), StreamEnable | 32'd1522);
+    if (stream_cfg[5] !== '{enable: 1'b1, max_len: 11'd1522}) $fatal(1, "stream_cfg_o[5]");
+    expect_write(stream_addr(5), StreamEnable | 32'd63, 4'b1111, 1'b1);
+    expect_write(stream_addr(5), StreamEnable | 32'd1523, 4'b1111, 1'b1);
+    expect_write(stream_addr(5), StreamEnable | 32'd2047, 4'b1111, 1'b1);
+    expect_write(stream_addr(5), StreamEnable | 32'd100, 4'b1110, 1'b1);
+    expect_read(stream_addr(5), StreamEnable | 32'd1522);
+    expect_write(stream_addr(63), StreamEnable | 32'h7fff_f840, 4'b1111, 1'b0);
+    expect_read(stream_addr(63), StreamEnable | 32'd64);
+    expect_write(stream_addr(0), 32'd10, 4'b1111, 1'b0);
+    expect_read(stream_addr(0), 32'd10);
+    if (stream_cfg[0] !== '{enable: 1'b0, max_len: 11'd10}) $fatal(1, "stream_cfg_o[0]");
+    if (stream_cfg[4] !== '0 || stream_cfg[6] !== '0) $fatal(1, "neighbouring streams written");
+
+    // read-only and unmapped addresses
+    expect_write(16'h0000, 32'h1234_5678, 4'b1111, 1'b1);
+    expect_write(16'h0004, 32'h1234_5678, 4'b1111, 1'b1);
+    expect_read(16'h0000, ExpectedId);
+    expect_read(16'h0004, ExpectedBuild);
+    expect_read_error(16'h0002);
+    expect_read_error(16'h0009);
+    expect_read_error(16'h0010);
+    expect_read_error(16'h00fc);
+    expect_read_error(16'h0200);
+    expect_read_error(ing_count_addr(0, $bits(ing_evt_t)));
+    expect_read_error(16'h103c);
+    expect_read_error(egr_count_addr(0, $bits(egr_evt_t)));
+    expect_read_error(16'h107c);
+    expect_read_error(ing_count_addr(NumPorts, 0));
+    expect_read_error(16'h4000);
+    expect_read_error(gate_addr(NumPorts, 0));
+    expect_read_error(16'hfffc);
+    expect_write(16'h0010, 32'h1, 4'b1111, 1'b1);
+    expect_read(AddrIngressEn, 32'hffff_a5a5 & PortMask);
+
+    // counters
+    pulse_ing(3, 4, 5);
+    expect_read(ing_count_addr(3, 4), 32'd5);
+    expect_read(ing_count_addr(3, 5), 32'd0);
+    expect_read(ing_count_addr(2, 4), 32'd0);
+    @(negedge clk);
+    egr_evt[NumPorts-1] = '1;
+    ing_evt[0] = '1;
+    @(negedge clk);
+    egr_evt = '0;
+    ing_evt = '0;
+    for (int unsigned i = 0; i < $bits(egr_evt_t); i++) begin
+      expect_read(egr_count_addr(NumPorts - 1, i), 32'd1);
+    end
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) expect_read(ing_count_addr(0, i), 32'd1);
+    expect_write(ing_count_addr(3, 4), 32'h0, 4'b0011, 1'b1);
+    expect_read(ing_count_addr(3, 4), 32'd5);
+    expect_write(ing_count_addr(3, 4), 32'hdead_beef, 4'b1111, 1'b0);
+    expect_read(ing_count_addr(3, 4), 32'd0);
+    expect_write(egr_count_addr(NumPorts - 1, 2), 32'h0, 4'b1111, 1'b0);
+    expect_read(egr_count_addr(NumPorts - 1, 2), 32'd0);
+    expect_read(egr_count_addr(NumPorts - 1, 1), 32'd1);
+
+    // clear and increment in the same cycle, the event is lost
+    pulse_ing(1, 13, 2);
+    fork
+      expect_write(ing_count_addr(1, 13), 32'h0, 4'b1111, 1'b0);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        ing_evt[1].frame_in = 1'b1;
+        @(negedge clk);
+        ing_evt[1].frame_in = 1'b0;
+      end
+    join
+    expect_read(ing_count_addr(1, 13), 32'd0);
+    pulse_ing(1, 13, 1);
+    expect_read(ing_count_addr(1, 13), 32'd1);
+
+    // saturation on the narrow counter
+    repeat ((1 << SmallWidth) + 3) begin
+      @(negedge clk);
+      small_inc = 1'b1;
+    end
+    @(negedge clk);
+    small_inc = 1'b0;
+    if (small_count !== '1) $fatal(1, "counter did not saturate: %0d", small_count);
+    small_inc   = 1'b1;
+    small_clear = 1'b1;
+    @(negedge clk);
+    small_inc   = 1'b0;
+    small_clear = 1'b0;
+    if (small_count !== '0) $fatal(1, "clear lost to increment: %0d", small_count);
+
+    // gate window
+    apb(1'b0, gate_addr(NumPorts - 1, 32'h10), '0, '0, rdata, err, waits);
+    if (err || rdata !== gate_data_of(gate_addr(NumPorts - 1, 32'h10)) || waits != GateDelay + 1)
+      $fatal(1, "gate read: data %h err %0d waits %0d", rdata, err, waits);
+    if (gate_seen.write || gate_seen.addr !== gate_addr(NumPorts - 1, 32'h10))
+      $fatal(1, "gate read request %p", gate_seen);
+    apb(1'b1, gate_addr(1, 32'h24), 32'hcafe_f00d, 4'b1111, rdata, err, waits);
+    if (err || waits != GateDelay + 1) $fatal(1, "gate write: err %0d waits %0d", err, waits);
+    if (!gate_seen.write || gate_seen.addr !== gate_addr(
+            1, 32'h24
+        ) || gate_seen.wdata !== 32'hcafe_f00d)
+      $fatal(1, "gate write request %p", gate_seen);
+    apb(1'b1, gate_addr(0, 32'h3fc), 32'h1, 4'b1111, rdata, err, waits);
+    if (!err || waits != GateDelay + 1) $fatal(1, "gate error: err %0d waits %0d", err, waits);
+    if (gate_requests != 3) $fatal(1, "%0d gate requests, expected 3", gate_requests);
+    expect_write(gate_addr(0, 32'h24), 32'h1, 4'b0111, 1'b1);
+    if (gate_requests != 3) $fatal(1, "partial write forwarded to the gate");
+
+    $display("PASS tb_mtm_regs");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,365 @@
+`include "mtm_assert.svh"
+
+module mtm_regs
+  import mtm_pkg::*;
+(
+    input  logic                         clk_i,
+    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                         psel_i,
+    input  logic                         penable_i,
+    input  logic                         pwrite_i,
+    input  logic        [  ApbAddrW-1:0] paddr_i,
+    input  word_t                        pwdata_i,
+    input  keep_t                        pstrb_i,
+    // protection attributes are accepted and not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [           2:0] pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         pready_o,
+    output word_t                        prdata_o,
+    output logic                         pslverr_o,
+    output stream_cfg_t [NumStreams-1:0] stream_cfg_o,
+    output portmap_t                     ingress_en_o,
+    output portmap_t                     egress_en_o,
+    input  ing_evt_t    [  NumPorts-1:0] ing_evt_i,
+    input  egr_evt_t    [  NumPorts-1:0] egr_evt_i,
+    output reg_req_t                     gate_req_o,
+    input  reg_rsp_t    [  NumPorts-1:0] gate_rsp_i
+);
+
+  // register map
+  localparam word_t IdValue = 32'h4D54_4D01;
+  localparam logic [ApbAddrW-1:0] AddrId = 16'h0000;
+  localparam logic [ApbAddrW-1:0] AddrBuild = 16'h0004;
+  localparam logic [ApbAddrW-1:0] AddrIngressEn = 16'h0008;
+  localparam logic [ApbAddrW-1:0] AddrEgressEn = 16'h000C;
+  localparam int unsigned ByteOffsetW = 2;
+  localparam int unsigned WordAddrW = ApbAddrW - ByteOffsetW;
+  localparam int unsigned StreamRegionW = WordAddrW - StreamW;
+  localparam logic [StreamRegionW-1:0] StreamRegion = StreamRegionW'(1);
+  localparam int unsigned CountRegionW = 4;
+  localparam int unsigned CountPortFieldW = 5;
+  localparam int unsigned CountIndexW = 4;
+  localparam logic [CountRegionW-1:0] CountRegion = CountRegionW'(1);
+  localparam int unsigned GatePortFieldW = 5;
+  localparam int unsigned GateOffsetW = 8;
+  localparam int unsigned IngCounters = $bits(ing_evt_t);
+  localparam int unsigned EgrCounters = $bits(egr_evt_t);
+  localparam int unsigned IngIndexW = $clog2(IngCounters);
+  localparam int unsigned EgrIndexW = $clog2(EgrCounters);
+  localparam int unsigned BuildFieldW = 8;
+
+  typedef struct packed {
+    logic [StreamRegionW-1:0] region;
+    stream_t                  index;
+  } stream_addr_t;
+
+  typedef struct packed {
+    logic [CountRegionW-1:0]    region;
+    logic [CountPortFieldW-1:0] port;
+    logic                       egress;
+    logic [CountIndexW-1:0]     index;
+  } count_addr_t;
+
+  typedef struct packed {
+    logic                      window;
+    logic [GatePortFieldW-1:0] port;
+    logic [GateOffsetW-1:0]    offset;
+  } gate_addr_t;
+
+  typedef struct packed {
+    logic                     enable;
+    logic [WordBits-LenW-2:0] reserved;
+    len_t                     max_len;
+  } stream_word_t;
+
+  typedef struct packed {
+    logic [BuildFieldW-1:0] reserved;
+    logic [BuildFieldW-1:0] fixed_banks;
+    logic [BuildFieldW-1:0] log2_banks;
+    logic [BuildFieldW-1:0] ports;
+  } build_word_t;
+
+  localparam build_word_t BuildValue = '{
+      reserved: '0,
+      fixed_banks: BuildFieldW'(FixedBanks),
+      log2_banks: BuildFieldW'(BankW),
+      ports: BuildFieldW'(NumPorts)
+  };
+
+  typedef enum logic [3:0] {
+    TargetNone,
+    TargetId,
+    TargetBuild,
+    TargetIngressEn,
+    TargetEgressEn,
+    TargetStream,
+    TargetIngCount,
+    TargetEgrCount,
+    TargetGate
+  } target_e;
+
+  // address decode
+  stream_addr_t stream_addr;
+  count_addr_t  count_addr;
+  // the offset inside a gate window is decoded by the gate
+  /* verilator lint_off UNUSEDSIGNAL */
+  gate_addr_t   gate_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  target_e      target;
+
+  assign stream_addr = stream_addr_t'(paddr_i[ApbAddrW-1:ByteOffsetW]);
+  assign count_addr  = count_addr_t'(paddr_i[ApbAddrW-1:ByteOffsetW]);
+  assign gate_addr   = gate_addr_t'(paddr_i[ApbAddrW-1:ByteOffsetW]);
+
+  always_comb begin
+    target = TargetNone;
+    if (paddr_i[ByteOffsetW-1:0] != '0) begin
+      target = TargetNone;
+    end else if (paddr_i == AddrId) begin
+      target = TargetId;
+    end else if (paddr_i == AddrBuild) begin
+      target = TargetBuild;
+    end else if (paddr_i == AddrIngressEn) begin
+      target = TargetIngressEn;
+    end else if (paddr_i == AddrEgressEn) begin
+      target = TargetEgressEn;
+    end else if (stream_addr.region == StreamRegion) begin
+      target = TargetStream;
+    end else if ((count_addr.region == CountRegion) && (int'(count_addr.port) < NumPorts)) begin
+      if (!count_addr.egress && (int'(count_addr.index) < IngCounters)) begin
+        target = TargetIngCount;
+      end else if (count_addr.egress && (int'(count_addr.index) < EgrCounters)) begin
+        target = TargetEgrCount;
+      end
+    end else if (gate_addr.window && (int'(gate_addr.port) < NumPorts)) begin
+      target = TargetGate;
+    end
+  end
+
+  // access checks
+  // bits 30:11 of a stream entry are ignored on write
+  /* verilator lint_off UNUSEDSIGNAL */
+  stream_word_t stream_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         len_in_range;
+  logic         len_invalid;
+  logic         access_error;
+
+  assign stream_wdata = stream_word_t'(pwdata_i);
+  assign len_in_range = (int'(stream_wdata.max_len) >= MinFrameBytes) &&
+      (int'(stream_wdata.max_len) <= MaxFrameBytes);
+  assign len_invalid = stream_wdata.enable && !len_in_range;
+
+  always_comb begin
+    access_error = 1'b0;
+    if (target == TargetNone) begin
+      access_error = 1'b1;
+    end else if (pwrite_i) begin
+      access_error = (pstrb_i != '1) || (target == TargetId) || (target == TargetBuild) ||
+          ((target == TargetStream) && len_invalid);
+    end
+  end
+
+  // configuration and counter state
+  portmap_t ingress_en_d;
+  portmap_t ingress_en_q;
+  portmap_t egress_en_d;
+  portmap_t egress_en_q;
+  stream_cfg_t [NumStreams-1:0] stream_cfg_d;
+  stream_cfg_t [NumStreams-1:0] stream_cfg_q;
+  word_t ing_count[NumPorts][IngCounters];
+  word_t egr_count[NumPorts][EgrCounters];
+  logic [NumPorts-1:0][IngCounters-1:0] ing_clear;
+  logic [NumPorts-1:0][EgrCounters-1:0] egr_clear;
+
+  // APB response and gate window state
+  logic pready_d;
+  logic pready_q;
+  logic pslverr_d;
+  logic pslverr_q;
+  word_t prdata_d;
+  word_t prdata_q;
+  reg_req_t gate_req_d;
+  reg_req_t gate_req_q;
+  port_t gate_port_d;
+  port_t gate_port_q;
+  reg_rsp_t gate_response;
+  logic setup;
+  logic commit;
+  word_t read_data;
+
+  // Writes take effect in the last access cycle, from the address and data the master holds
+  // stable through the transfer.
+  assign setup  = psel_i && !penable_i;
+  assign commit = psel_i && penable_i && pwrite_i && pready_q && !pslverr_q;
+
+  // register writes
+  always_comb begin
+    ingress_en_d = ingress_en_q;
+    egress_en_d  = egress_en_q;
+    stream_cfg_d = stream_cfg_q;
+    if (commit) begin
+      unique case (target)
+        TargetIngressEn: ingress_en_d = pwdata_i[NumPorts-1:0];
+        TargetEgressEn: egress_en_d = pwdata_i[NumPorts-1:0];
+        TargetStream: begin
+          stream_cfg_d[stream_addr.index].enable  = stream_wdata.enable;
+          stream_cfg_d[stream_addr.index].max_len = stream_wdata.max_len;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ingress_en_q <= '1;
+      egress_en_q  <= '1;
+      stream_cfg_q <= '0;
+    end else begin
+      ingress_en_q <= ingress_en_d;
+      egress_en_q  <= egress_en_d;
+      stream_cfg_q <= stream_cfg_d;
+    end
+  end
+
+  assign ingress_en_o = ingress_en_q;
+  assign egress_en_o  = egress_en_q;
+  assign stream_cfg_o = stream_cfg_q;
+
+  // event counters
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    for (genvar i = 0; i < IngCounters; i++) begin : g_ing
+      assign ing_clear[p][i] = commit && (target == TargetIngCount) &&
+          (count_addr.port == CountPortFieldW'(p)) && (count_addr.index == CountIndexW'(i));
+
+      mtm_regs_counter #(
+          .Width(WordBits)
+      ) u_counter (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .inc_i  (ing_evt_i[p][i]),
+          .clear_i(ing_clear[p][i]),
+          .count_o(ing_count[p][i])
+      );
+    end
+
+    for (genvar i = 0; i < EgrCounters; i++) begin : g_egr
+      assign egr_clear[p][i] = commit && (target == TargetEgrCount) &&
+          (count_addr.port == CountPortFieldW'(p)) && (count_addr.index == CountIndexW'(i));
+
+      mtm_regs_counter #(
+          .Width(WordBits)
+      ) u_counter (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .inc_i  (egr_evt_i[p][i]),
+          .clear_i(egr_clear[p][i]),
+          .count_o(egr_count[p][i])
+      );
+    end
+  end
+
+  // read data
+  stream_word_t stream_rdata;
+
+  assign stream_rdata = '{
+          enable: stream_cfg_q[stream_addr.index].enable,
+          reserved: '0,
+          max_len: stream_cfg_q[stream_addr.index].max_len
+      };
+
+  always_comb begin
+    read_data = '0;
+    unique case (target)
+      TargetId: read_data = IdValue;
+      TargetBuild: read_data = BuildValue;
+      TargetIngressEn: read_data = WordBits'(ingress_en_q);
+      TargetEgressEn: read_data = WordBits'(egress_en_q);
+      TargetStream: read_data = stream_rdata;
+      TargetIngCount: read_data = ing_count[port_t'(count_addr.port)][IngIndexW'(count_addr.index)];
+      TargetEgrCount: read_data = egr_count[port_t'(count_addr.port)][EgrIndexW'(count_addr.index)];
+      default: read_data = '0;
+    endcase
+  end
+
+  // APB response and gate window
+  assign gate_response = gate_rsp_i[gate_port_q];
+
+  always_comb begin
+    pready_d    = 1'b0;
+    pslverr_d   = 1'b0;
+    prdata_d    = prdata_q;
+    gate_req_d  = gate_req_q;
+    gate_port_d = gate_port_q;
+
+    if (setup) begin
+      if ((target == TargetGate) && !access_error) begin
+        gate_req_d  = '{valid: 1'b1, write: pwrite_i, addr: paddr_i, wdata: pwdata_i};
+        gate_port_d = port_t'(gate_addr.port);
+      end else begin
+        pready_d  = 1'b1;
+        pslverr_d = access_error;
+        prdata_d  = (pwrite_i || access_error) ? '0 : read_data;
+      end
+    end
+
+    if (gate_req_q.valid && gate_response.ready) begin
+      gate_req_d.valid = 1'b0;
+      pready_d         = 1'b1;
+      pslverr_d        = gate_response.error;
+      prdata_d         = (gate_req_q.write || gate_response.error) ? '0 : gate_response.rdata;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q    <= 1'b0;
+      pslverr_q   <= 1'b0;
+      prdata_q    <= '0;
+      gate_req_q  <= '0;
+      gate_port_q <= '0;
+    end else begin
+      pready_q    <= pready_d;
+      pslverr_q   <= pslverr_d;
+      prdata_q    <= prdata_d;
+      gate_req_q  <= gate_req_d;
+      gate_port_q <= gate_port_d;
+    end
+  end
+
+  assign pready_o   = pready_q;
+  assign pslverr_o  = pslverr_q;
+  assign prdata_o   = prdata_q;
+  assign gate_req_o = gate_req_q;
+
+  // APB handshake
+  `MTM_ASSERT_KNOWN(SelectKnown, psel_i)
+  `MTM_ASSERT(ControlKnown, psel_i |-> !$isunknown({penable_i, pwrite_i, paddr_i, pstrb_i}))
+  `MTM_ASSERT(EnableNeedsSelect, penable_i |-> psel_i)
+  `MTM_ASSERT(AccessFollowsSetup, setup |=> psel_i && penable_i)
+  `MTM_ASSERT(HeldUntilReady, psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
+                              ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
+  `MTM_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i)
+  `MTM_ASSERT(ErrorOnlyWithReady, pslverr_o |-> pready_o)
+
+  // gate window handshake
+  logic [NumPorts-1:0] gate_ready;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_gate_ready
+    assign gate_ready[p] = gate_rsp_i[p].ready;
+  end
+
+  `MTM_ASSERT(GateHeldUntilReady,
+              gate_req_o.valid && !gate_response.ready |=> gate_req_o.valid && $stable(gate_req_o))
+  `MTM_ASSERT(GateReadyOnlyAddressed,
+              |gate_ready |-> gate_req_o.valid && (gate_ready == (NumPorts'(1) << gate_port_q)))
+  `MTM_ASSERT(NoSetupWhileGateBusy, !(setup && gate_req_q.valid))
+  `MTM_COVER(GateWaitState, gate_req_o.valid && psel_i && penable_i && !pready_o)
+  `MTM_COVER(SlaveError, pslverr_o)
+
+endmodule

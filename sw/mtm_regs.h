@@ -1,0 +1,56 @@
+#ifndef MTM_REGS_H
+#define MTM_REGS_H
+
+#include <stdint.h>
+
+/* identification */
+#define MTM_ID                    0x0000u
+#define MTM_ID_VALUE              0x4D544D01u
+#define MTM_BUILD                 0x0004u
+#define MTM_BUILD_PORTS_MASK      0x000000FFu
+#define MTM_BUILD_PORTS_SHIFT     0u
+#define MTM_BUILD_LOG2_BANKS_MASK 0x0000FF00u
+#define MTM_BUILD_LOG2_BANKS_SHIFT 8u
+#define MTM_BUILD_FIXED_MASK      0x00FF0000u
+#define MTM_BUILD_FIXED_SHIFT     16u
+
+/* port enables, one bit per port */
+#define MTM_INGRESS_EN            0x0008u
+#define MTM_EGRESS_EN             0x000Cu
+
+/* stream table */
+#define MTM_STREAM(s)             (0x0100u + 4u * (uint32_t)(s))
+#define MTM_STREAM_COUNT          64u
+#define MTM_STREAM_MAX_LEN_MASK   0x000007FFu
+#define MTM_STREAM_ENABLE         0x80000000u
+
+/* counters, any write clears */
+#define MTM_ING_COUNTER(p, i)     (0x1000u + 0x80u * (uint32_t)(p) + 4u * (uint32_t)(i))
+#define MTM_EGR_COUNTER(p, i)     (0x1040u + 0x80u * (uint32_t)(p) + 4u * (uint32_t)(i))
+
+enum mtm_ing_counter {
+  MTM_ING_RESET_DISCARD = 0,
+  MTM_ING_TRUNCATED = 1,
+  MTM_ING_RING_DROP = 2,
+  MTM_ING_POOL_FULL = 3,
+  MTM_ING_BE_FULL = 4,
+  MTM_ING_SCHED_FULL = 5,
+  MTM_ING_BAD_STREAM = 6,
+  MTM_ING_BAD_DEST = 7,
+  MTM_ING_BAD_TKEEP = 8,
+  MTM_ING_OVERSIZE = 9,
+  MTM_ING_RUNT = 10,
+  MTM_ING_FCS_ERROR = 11,
+  MTM_ING_STAGING_FULL = 12,
+  MTM_ING_FRAME_IN = 13
+};
+
+enum mtm_egr_counter {
+  MTM_EGR_TOO_LONG = 0,
+  MTM_EGR_UNDERRUN = 1,
+  MTM_EGR_CT_SKIPPED = 2,
+  MTM_EGR_CT_ERRORED = 3,
+  MTM_EGR_FRAME_OUT = 4
+};
+
+#endif
