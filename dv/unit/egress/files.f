@@ -1,0 +1,4 @@
+rtl/mtm_pkg.sv
+rtl/mtm_egress_fifo.sv
+rtl/mtm_egress.sv
+dv/unit/egress/tb_mtm_egress.sv

@@ -1,0 +1,643 @@
+module tb_mtm_egress;
+  import mtm_pkg::*;
+
+  localparam int unsigned Port = 0;
+  localparam int VposMask = (1 << VposW) - 1;
+  localparam int AgeLimit = (1 << AgeW) - 1;
+  localparam int MaxCycles = 200000;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk_i = ~clk_i;
+
+  // dut ports
+  logic enable;
+  vpos_t be_frontier;
+  vpos_t sched_frontier;
+  vpos_t be_rsv_ptr;
+  vpos_t sched_rsv_ptr;
+  head_status_t head_status;
+  vpos_t be_release;
+  vpos_t sched_release;
+  bank_cmd_t rd_cmd;
+  word_t rd_data;
+  gate_query_t gate_query;
+  gate_status_t gate_status;
+  tx_start_t tx_start;
+  logic m_tvalid;
+  logic m_tready;
+  word_t m_tdata;
+  keep_t m_tkeep;
+  logic m_tlast;
+  egr_user_t m_tuser;
+  egr_evt_t evt;
+
+  mtm_egress #(
+      .Port(Port)
+  ) dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable),
+      .be_frontier_i   (be_frontier),
+      .sched_frontier_i(sched_frontier),
+      .be_rsv_ptr_i    (be_rsv_ptr),
+      .sched_rsv_ptr_i (sched_rsv_ptr),
+      .head_status_i   (head_status),
+      .be_release_o    (be_release),
+      .sched_release_o (sched_release),
+      .rd_cmd_o        (rd_cmd),
+      .rd_data_i       (rd_data),
+      .gate_query_o    (gate_query),
+      .gate_status_i   (gate_status),
+      .tx_start_o      (tx_start),
+      .m_tvalid_o      (m_tvalid),
+      .m_tready_i      (m_tready),
+      .m_tdata_o       (m_tdata),
+      .m_tkeep_o       (m_tkeep),
+      .m_tlast_o       (m_tlast),
+      .m_tuser_o       (m_tuser),
+      .evt_o           (evt)
+  );
+
+  // frame plan
+  class frame_c;
+    int id;
+    bit sched;
+    int base;
+    int rsv;
+    int len;
+    bit errored;
+    int itime;
+    byte unsigned bytes[$];
+    int created;
+    int hdr_write;
+    int data_write[$];
+    int rewrite;
+    int last_write;
+    int c0;
+    bit outputs;
+    bit expect_errored;
+    int start_mode;
+    int start_at;
+    int first_valid;
+    int header_reads;
+  endclass
+
+  localparam int StartAny = 0;
+  localparam int StartExact = 1;
+  localparam int StartAfterPrevious = 2;
+  localparam int StartNotBefore = 3;
+
+  frame_c frames[2][$];
+  frame_c expected[$];
+  int next_base[2];
+  int rsv_end_q[2];
+  int frame_count;
+
+  // queue memory as banks
+  word_t mem[NumBanks][BankWords];
+  word_t sram_out;
+
+  int cycle;
+  int mac_acc;
+  bit mac_credit;
+  bit in_frame;
+  int frame_first_valid;
+  int beat_index;
+  int last_handshake;
+  bit be_never_fits;
+  bit sched_gate_open;
+
+  int count_too_long;
+  int count_underrun;
+  int count_ct_skipped;
+  int count_ct_errored;
+  int count_frame_out;
+  int count_tx_start;
+  int watch_bank;
+  int watch_row;
+  int watch_reads;
+
+  function automatic int vmask(int v);
+    return v & VposMask;
+  endfunction
+
+  function automatic int queue_index(bit sched);
+    return int'(queue_of(sched ? ClassScheduled : ClassBestEffort, port_t'(Port)));
+  endfunction
+
+  function automatic word_t header_word(int itime, bit errored, bit open, int rsv, int len);
+    header_t h;
+    h = '0;
+    h.itime = itime_t'(itime);
+    h.errored = errored;
+    h.open = open;
+    h.rsv_words = rsv_t'(rsv);
+    h.len_bytes = len_t'(len);
+    return word_t'(h);
+  endfunction
+
+  function automatic word_t data_word(frame_c f, int k);
+    word_t w;
+    w = '0;
+    for (int b = 0; b < 4; b++) begin
+      int i;
+      i = 4 * (k - 1) + b;
+      if (i < f.len) w[8*b+:8] = f.bytes[i];
+    end
+    return w;
+  endfunction
+
+  function automatic void mem_write(bit sched, int v, word_t w);
+    int q;
+    q = queue_index(sched);
+    mem[fixed_bank(queue_t'(q), vpos_t'(v))][fixed_row(vpos_t'(v))] = w;
+  endfunction
+
+  function automatic frame_c new_frame(bit sched, int len, int rsv);
+    frame_c f;
+    int qi;
+    f = new();
+    qi = sched ? 1 : 0;
+    f.id = frame_count++;
+    f.sched = sched;
+    f.len = len;
+    f.rsv = rsv;
+    f.base = next_base[qi];
+    next_base[qi] = vmask(next_base[qi] + rsv);
+    f.itime = $urandom_range(511);
+    for (int i = 0; i < len; i++) f.bytes.push_back(8'($urandom));
+    f.outputs = 1'b1;
+    f.start_mode = StartAny;
+    f.first_valid = -1;
+    frames[qi].push_back(f);
+    return f;
+  endfunction
+
+  // cut-through writer: line rate from an accumulator phase, or one word every period cycles
+  function automatic frame_c plan_sched(int c0, int len, int max_len, int phase, int period,
+                                        bit errored, int gap_after, int gap_len);
+    frame_c f;
+    int words;
+    int acc;
+    int n;
+    int arrive[$];
+    f = new_frame(1'b1, len, (max_len + 3) / 4 + 1);
+    words = (len + 3) / 4;
+    f.c0 = c0;
+    f.errored = errored;
+    f.created = c0 + 2;
+    f.hdr_write = c0 + 2;
+    arrive.push_back(c0);
+    acc = phase;
+    n   = 0;
+    while (arrive.size() < words) begin
+      n++;
+      if (period > 0) begin
+        if (n % period == 0) arrive.push_back(c0 + n);
+      end else begin
+        acc += 125;
+        if (acc >= 256) begin
+          acc -= 256;
+          arrive.push_back(c0 + n);
+        end
+      end
+    end
+    for (int k = 0; k < words; k++) begin
+      f.data_write.push_back(arrive[k] + 3 + ((gap_len > 0 && k >= gap_after) ? gap_len : 0));
+    end
+    f.last_write = f.data_write[words-1];
+    f.rewrite = f.last_write + 1;
+    f.expect_errored = errored;
+    return f;
+  endfunction
+
+  // best-effort writer: header and data one word a cycle
+  function automatic frame_c plan_be(int s, int len);
+    frame_c f;
+    int words;
+    f = new_frame(1'b0, len, (len + 3) / 4 + 1);
+    words = (len + 3) / 4;
+    f.created = s;
+    f.hdr_write = s;
+    for (int k = 1; k <= words; k++) f.data_write.push_back(s + k);
+    f.last_write = s + words;
+    f.rewrite = -1;
+    return f;
+  endfunction
+
+  function automatic int retire_cycle(frame_c f);
+    return f.sched ? f.rewrite + 1 : f.last_write;
+  endfunction
+
+  function automatic int next_vpos(frame_c f, int c);
+    int n;
+    n = (f.hdr_write < c) ? 1 : 0;
+    foreach (f.data_write[k]) if (f.data_write[k] < c) n++;
+    return vmask(f.base + n);
+  endfunction
+
+  // writes landed at the end of the previous cycle, then the reserve view of this cycle
+  task automatic tick();
+    int c;
+    c = cycle;
+    for (int qi = 0; qi < 2; qi++) begin
+      foreach (frames[qi][i]) begin
+        frame_c f;
+        f = frames[qi][i];
+        if (f.hdr_write == c - 1) begin
+          mem_write(f.sched, f.base, header_word(f.itime, 1'b0, f.sched, f.rsv, f.sched ? 0 : f.len
+                    ));
+        end
+        foreach (f.data_write[k]) begin
+          if (f.data_write[k] == c - 1) mem_write(f.sched, f.base + k + 1, data_word(f, k + 1));
+        end
+        if (f.sched && f.rewrite == c - 1) begin
+          mem_write(f.sched, f.base, header_word(f.itime, f.errored, 1'b0, f.rsv, f.len));
+        end
+      end
+    end
+
+    for (int qi = 0; qi < 2; qi++) begin
+      int rsv_end;
+      int front;
+      bit found;
+      rsv_end = rsv_end_q[qi];
+      found   = 1'b0;
+      front   = 0;
+      foreach (frames[qi][i]) begin
+        frame_c f;
+        f = frames[qi][i];
+        if (f.created <= c) begin
+          rsv_end = vmask(f.base + f.rsv);
+          if (!found && c <= retire_cycle(f)) begin
+            found = 1'b1;
+            front = next_vpos(f, c);
+          end
+        end
+      end
+      rsv_end_q[qi] = rsv_end;
+      if (!found) front = rsv_end;
+      if (qi == 0) begin
+        be_frontier = vpos_t'(front);
+        be_rsv_ptr  = vpos_t'(rsv_end);
+      end else begin
+        sched_frontier = vpos_t'(front);
+        sched_rsv_ptr  = vpos_t'(rsv_end);
+      end
+    end
+
+    head_status = '0;
+    foreach (frames[1][i]) begin
+      frame_c f;
+      f = frames[1][i];
+      if (f.created <= c && c <= f.rewrite + 1) begin
+        head_status.valid = 1'b1;
+        head_status.base = vpos_t'(f.base);
+        head_status.done = (c == f.rewrite + 1);
+        head_status.final_hdr = header_t'(header_word(f.itime, f.errored, 1'b0, f.rsv, f.len));
+        head_status.age = age_t'((c - f.created > AgeLimit) ? AgeLimit : c - f.created);
+        break;
+      end
+    end
+
+    // line-rate mac
+    mac_acc += 125;
+    if (mac_acc >= 256) begin
+      mac_acc -= 256;
+      mac_credit = 1'b1;
+    end
+    m_tready = mac_credit;
+    gate_status = '{
+        sched_open: sched_gate_open,
+        be_open: 1'b1,
+        be_fits: !be_never_fits,
+        be_never_fits: be_never_fits
+    };
+  endtask
+
+  // bank array model, read sampled before the writes of the same edge
+  always @(posedge clk_i) begin
+    rd_data <= sram_out;
+    if (rd_cmd.en) sram_out <= mem[rd_cmd.bank][rd_cmd.row];
+  end
+
+  initial begin
+    cycle = 0;
+    mac_acc = 0;
+    mac_credit = 1'b0;
+    m_tready = 1'b0;
+    enable = 1'b1;
+    sched_gate_open = 1'b1;
+    be_never_fits = 1'b0;
+    be_frontier = '0;
+    sched_frontier = '0;
+    be_rsv_ptr = '0;
+    sched_rsv_ptr = '0;
+    head_status = '0;
+    gate_status = '0;
+    forever begin
+      @(posedge clk_i);
+      #1;
+      cycle++;
+      if (rst_ni) tick();
+      if (cycle > MaxCycles) $fatal(1, "timeout at cycle %0d", cycle);
+    end
+  end
+
+  // monitor
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      if (m_tvalid || rd_cmd.en || gate_query.valid || tx_start.valid || evt != '0) begin
+        $fatal(1, "output high in reset");
+      end
+    end else begin
+      count_too_long += int'(evt.too_long);
+      count_underrun += int'(evt.underrun);
+      count_ct_skipped += int'(evt.ct_skipped);
+      count_ct_errored += int'(evt.ct_errored);
+      count_frame_out += int'(evt.frame_out);
+      count_tx_start += int'(tx_start.valid);
+      if (rd_cmd.en && int'(rd_cmd.bank) == watch_bank && int'(rd_cmd.row) == watch_row) begin
+        watch_reads++;
+      end
+      if (m_tvalid && !in_frame) begin
+        in_frame = 1'b1;
+        frame_first_valid = cycle;
+        beat_index = 0;
+      end
+      if (m_tvalid && m_tready) check_beat();
+    end
+  end
+
+  task automatic check_beat();
+    frame_c f;
+    int words;
+    bit last;
+    word_t want;
+    keep_t keep;
+    if (expected.size() == 0) $fatal(1, "cycle %0d: beat with no frame expected", cycle);
+    f = expected[0];
+    words = (f.len + 3) / 4;
+    beat_index++;
+    last = (beat_index == words);
+    want = data_word(f, beat_index);
+    keep = 4'b1111;
+    if (last && (f.len % 4) != 0) keep = 4'((1 << (f.len % 4)) - 1);
+    if (beat_index == 1) begin
+      if (!tx_start.valid || tx_start.cls != (f.sched ? ClassScheduled : ClassBestEffort)) begin
+        $fatal(1, "frame %0d: tx_start missing or wrong class", f.id);
+      end
+    end else if (tx_start.valid) begin
+      $fatal(1, "frame %0d: tx_start on beat %0d", f.id, beat_index);
+    end
+    if (m_tdata != want) begin
+      $fatal(1, "frame %0d beat %0d: data %h, want %h", f.id, beat_index, m_tdata, want);
+    end
+    if (m_tlast != last) $fatal(1, "frame %0d beat %0d: tlast %0b", f.id, beat_index, m_tlast);
+    if (m_tkeep != keep) $fatal(1, "frame %0d beat %0d: tkeep %b", f.id, beat_index, m_tkeep);
+    if (int'(m_tuser.itime) != f.itime) $fatal(1, "frame %0d: itime %0d", f.id, m_tuser.itime);
+    if (m_tuser.errored != (last && f.expect_errored)) begin
+      $fatal(1, "frame %0d beat %0d: errored %0b", f.id, beat_index, m_tuser.errored);
+    end
+    if (last) begin
+      case (f.start_mode)
+        StartExact:
+        if (frame_first_valid != f.start_at) begin
+          $fatal(1, "frame %0d: first tvalid in cycle %0d, want %0d", f.id, frame_first_valid,
+                 f.start_at);
+        end
+        StartAfterPrevious:
+        if (frame_first_valid != last_handshake + 1) begin
+          $fatal(1, "frame %0d: first tvalid in cycle %0d, previous ended %0d", f.id,
+                 frame_first_valid, last_handshake);
+        end
+        StartNotBefore:
+        if (frame_first_valid < f.start_at) begin
+          $fatal(1, "frame %0d: first tvalid in cycle %0d, before %0d", f.id, frame_first_valid,
+                 f.start_at);
+        end
+        default: ;
+      endcase
+      f.first_valid = frame_first_valid;
+      last_handshake = cycle;
+      in_frame = 1'b0;
+      void'(expected.pop_front());
+    end
+    if (m_tready) mac_credit = 1'b0;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk_i);
+    #2;
+  endtask
+
+  // wait until every expected frame has left and every context has retired
+  task automatic drain();
+    int limit;
+    limit = cycle + 20000;
+    forever begin
+      bit busy;
+      busy = (expected.size() != 0) || m_tvalid;
+      for (int qi = 0; qi < 2; qi++) begin
+        foreach (frames[qi][i]) if (cycle <= retire_cycle(frames[qi][i]) + 2) busy = 1'b1;
+      end
+      if (!busy) break;
+      if (cycle > limit)
+        $fatal(1, "drain stuck at cycle %0d, %0d frames left", cycle, expected.size());
+      wait_cycles(1);
+    end
+    wait_cycles(20);
+    for (int qi = 0; qi < 2; qi++) frames[qi].delete();
+  endtask
+
+  task automatic expect_frame(frame_c f, int mode, int at);
+    f.start_mode = mode;
+    f.start_at   = at;
+    expected.push_back(f);
+  endtask
+
+  // tests
+  int phase2;
+  int phase3;
+
+  task automatic test_cut_through_phases();
+    int phases[$];
+    phases = '{0, 1, 5, 6, 7, 124, 64};
+    for (int i = 0; i < 40; i++) phases.push_back((i * 37 + 11) % 125);
+    foreach (phases[i]) begin
+      frame_c f;
+      int c0;
+      int len;
+      c0  = cycle + 3 + int'($urandom_range(3));
+      len = 64 + int'($urandom_range(200));
+      f   = plan_sched(c0, len, 1522, phases[i], 0, 1'b0, 0, 0);
+      if (f.data_write[1] - f.data_write[0] == 2) phase2++;
+      if (f.data_write[1] - f.data_write[0] == 3) phase3++;
+      expect_frame(f, StartExact, c0 + int'(CtLatency));
+      drain();
+    end
+    if (phase2 == 0 || phase3 == 0) $fatal(1, "phase sweep missed a second-word case");
+    $display("cut-through phases: %0d with a 2-cycle and %0d with a 3-cycle second word", phase2,
+             phase3);
+  endtask
+
+  task automatic test_best_effort();
+    for (int i = 0; i < 8; i++) begin
+      frame_c f;
+      f = plan_be(cycle + 2, 61 + i * 7);
+      expect_frame(f, StartNotBefore, f.last_write + 1);
+    end
+    drain();
+  endtask
+
+  task automatic test_too_long();
+    frame_c f;
+    int start_count;
+    start_count = count_too_long;
+    be_never_fits = 1'b1;
+    f = plan_be(cycle + 2, 200);
+    f.outputs = 1'b0;
+    drain();
+    be_never_fits = 1'b0;
+    if (count_too_long != start_count + 1) $fatal(1, "too_long not counted");
+    f = plan_be(cycle + 2, 90);
+    expect_frame(f, StartAny, 0);
+    drain();
+  endtask
+
+  task automatic test_slow_writer();
+    frame_c f;
+    int c0;
+    int underruns;
+    underruns = count_underrun;
+    c0 = cycle + 3;
+    f = plan_sched(c0, 100, 1522, 0, 4, 1'b0, 0, 0);
+    expect_frame(f, StartNotBefore, f.rewrite + 1);
+    drain();
+    if (f.first_valid <= c0 + int'(CtLatency)) $fatal(1, "slow writer was not refused");
+    if (count_underrun != underruns) $fatal(1, "refused frame underran");
+  endtask
+
+  task automatic test_errored();
+    frame_c f;
+    int c0;
+    int errored_before;
+    int skipped_before;
+    errored_before = count_ct_errored;
+    skipped_before = count_ct_skipped;
+    c0 = cycle + 3;
+    f = plan_sched(c0, 150, 1522, 40, 0, 1'b1, 0, 0);
+    expect_frame(f, StartExact, c0 + int'(CtLatency));
+    drain();
+    if (count_ct_errored != errored_before + 1) $fatal(1, "ct_errored not counted");
+
+    // refused and then errored, so it never starts
+    c0 = cycle + 3;
+    f = plan_sched(c0, 80, 1522, 0, 5, 1'b1, 0, 0);
+    f.outputs = 1'b0;
+    drain();
+    if (count_ct_skipped != skipped_before + 1) $fatal(1, "ct_skipped not counted");
+    c0 = cycle + 3;
+    f  = plan_sched(c0, 70, 1522, 100, 0, 1'b0, 0, 0);
+    expect_frame(f, StartExact, c0 + int'(CtLatency));
+    drain();
+  endtask
+
+  task automatic test_underrun();
+    frame_c f;
+    int c0;
+    int start_count;
+    start_count = count_underrun;
+    c0 = cycle + 3;
+    f = plan_sched(c0, 120, 1522, 20, 0, 1'b0, 8, 30);
+    f.expect_errored = 1'b1;
+    expect_frame(f, StartExact, c0 + int'(CtLatency));
+    drain();
+    if (count_underrun != start_count + 1)
+      $fatal(1, "underrun counted %0d times", count_underrun - start_count);
+  endtask
+
+  // the second writer ends while its open header is in flight, so the header is read twice
+  task automatic test_reread();
+    frame_c first;
+    frame_c second;
+    int c0;
+    int retire_first;
+    c0 = cycle + 3;
+    first = plan_sched(c0, 64, 1522, 30, 0, 1'b0, 0, 0);
+    second = plan_sched(c0 + 1, 44, 120, 30, 0, 1'b0, 0, 0);
+    retire_first = first.rewrite + 2;
+    second.rewrite = retire_first + 1;
+    watch_bank = int'(fixed_bank(queue_t'(queue_index(1'b1)), vpos_t'(second.base)));
+    watch_row = int'(fixed_row(vpos_t'(second.base)));
+    watch_reads = 0;
+    expect_frame(first, StartExact, c0 + int'(CtLatency));
+    expect_frame(second, StartAny, 0);
+    drain();
+    if (watch_reads != 2) $fatal(1, "second header read %0d times, want 2", watch_reads);
+    watch_bank = -1;
+  endtask
+
+  // a scheduled frame due while a long best-effort frame is on the wire follows it directly
+  task automatic test_busy();
+    frame_c be;
+    frame_c f;
+    int c0;
+    be = plan_be(cycle + 2, 1000);
+    expect_frame(be, StartAny, 0);
+    c0 = be.last_write + 40;
+    f  = plan_sched(c0, 200, 1522, 3, 0, 1'b0, 0, 0);
+    expect_frame(f, StartAfterPrevious, 0);
+    drain();
+    if (f.first_valid <= c0 + int'(CtLatency)) $fatal(1, "busy case started early");
+  endtask
+
+  // gate closed past the start age, the frame starts in the cycle after the gate opens
+  task automatic test_gate_closed();
+    frame_c f;
+    int c0;
+    c0 = cycle + 3;
+    sched_gate_open = 1'b0;
+    f = plan_sched(c0, 300, 1522, 50, 0, 1'b0, 0, 0);
+    expect_frame(f, StartExact, c0 + int'(CtLatency) + 6);
+    wait_cycles(c0 + int'(CtLatency) + 4 - cycle);
+    sched_gate_open = 1'b1;
+    drain();
+  endtask
+
+  initial begin
+    watch_bank   = -1;
+    next_base[0] = 0;
+    next_base[1] = 0;
+    rsv_end_q[0] = 0;
+    rsv_end_q[1] = 0;
+    repeat (5) @(posedge clk_i);
+    #2;
+    rst_ni = 1'b1;
+    wait_cycles(5);
+
+    test_best_effort();
+    test_cut_through_phases();
+    test_slow_writer();
+    test_errored();
+    test_underrun();
+    test_reread();
+    test_busy();
+    test_gate_closed();
+    test_too_long();
+
+    if (count_frame_out != count_tx_start)
+      $fatal(1, "frame_out %0d, tx_start %0d", count_frame_out, count_tx_start);
+    if (be_release != be_rsv_ptr || sched_release != sched_rsv_ptr) begin
+      $fatal(1, "release %0d/%0d behind rsv_ptr %0d/%0d at the end", be_release, sched_release,
+             be_rsv_ptr, sched_rsv_ptr);
+    end
+    $display("frames out %0d, underrun %0d, ct_skipped %0d, ct_errored %0d, too_long %0d",
+             count_frame_out, count_underrun, count_ct_skipped, count_ct_errored, count_too_long);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
