@@ -1,0 +1,769 @@
+module tb_mtm_gate;
+
+  import mtm_pkg::*;
+  import mtm_gate_pkg::gate_tb_t;
+
+  // figures of the gate specification, typed in independently of the RTL package
+  localparam int Delay = 64;
+  localparam int MinEntry = 1000;
+  localparam int StepLow = 3584;
+  localparam int StepHigh = 4416;
+  localparam int MaxCycles = 1_400_000;
+  localparam longint unsigned Never = 64'hFFFF_FFFF_FFFF_FFFF;
+
+  localparam int OffBaseLo = 'h100;
+  localparam int OffBaseHi = 'h104;
+  localparam int OffCycle = 'h108;
+  localparam int OffLength = 'h10C;
+  localparam int OffControl = 'h110;
+  localparam int OffStatus = 'h114;
+  localparam int OffActBaseLo = 'h118;
+  localparam int OffActWindow = 'h128;
+
+  class GateList;
+    longint unsigned base;
+    longint unsigned cycle;
+    int n;
+    longint unsigned off[64];
+    bit sched[64];
+    bit be[64];
+  endclass
+
+  // clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cyc = 0;
+  int   first = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc == MaxCycles - 8) $fatal(1, "scenario ran out of cycles");
+  end
+
+  // dut
+  logic [63:0] time_ns;
+  logic [7:0] time_frac;
+  gate_tb_t tb_bus;
+  reg_req_t req;
+  reg_rsp_t rsp;
+  gate_query_t query;
+  gate_status_t status;
+  tx_start_t tx;
+
+  mtm_gate_timebase u_timebase (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .time_ns_i  (time_ns),
+      .time_frac_i(time_frac),
+      .tb_o       (tb_bus)
+  );
+
+  mtm_gate #(
+      .Port(0)
+  ) u_gate (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .tb_i      (tb_bus),
+      .cfg_req_i (req),
+      .cfg_rsp_o (rsp),
+      .query_i   (query),
+      .status_o  (status),
+      .tx_start_i(tx)
+  );
+
+  // time input history, hist[c] is the time input during cycle c
+  logic [71:0] hist[MaxCycles];
+  bit step_req = 1'b0;
+  int step_at = 0;
+  logic [71:0] step_to;
+  int adv = 4000;
+  int adv_hold = 0;
+  int adv_force = -1;
+  int last_step = 0;
+  int steps_done = 0;
+
+  function automatic bit is_step(int c);
+    logic [71:0] d;
+    if (c == first) return 1'b1;
+    if (c < first) return 1'b0;
+    d = hist[c] - hist[c-1];
+    return (d < 72'(StepLow)) || (d > 72'(StepHigh));
+  endfunction
+
+  function automatic longint unsigned in_ns(int c);
+    return hist[c][71:8];
+  endfunction
+
+  function automatic bit gate_valid(int c);
+    return (c - Delay) >= first;
+  endfunction
+
+  function automatic longint unsigned gate_ns(int c);
+    return hist[c-Delay][71:8];
+  endfunction
+
+  function automatic bit gate_step(int c);
+    return gate_valid(c) && is_step(c - Delay);
+  endfunction
+
+  initial begin
+    hist[0]   = {64'd1_000_000_000, 8'd0};
+    time_ns   = hist[0][71:8];
+    time_frac = hist[0][7:0];
+  end
+
+  always @(posedge clk) begin
+    logic [71:0] next;
+    if (step_req && (step_at == cyc + 1)) begin
+      next = step_to;
+      step_req <= 1'b0;
+    end else begin
+      if (adv_hold == 0) begin
+        adv = 3840 + int'($urandom % 321);
+        adv_hold = 8 + int'($urandom % 56);
+      end
+      adv_hold--;
+      next = hist[cyc] + 72'(adv_force >= 0 ? adv_force : adv);
+      adv_force = -1;
+    end
+    hist[cyc+1] = next;
+    time_ns   <= next[71:8];
+    time_frac <= next[7:0];
+  end
+
+  // reference gate lists
+  GateList lists[$];
+  int act_id = -1;
+  int pend_id = -1;
+  longint unsigned pend_h;
+  int pend_ready = 0;
+  int list_at[MaxCycles];
+  int pend_at[MaxCycles];
+  longint unsigned wire_at[MaxCycles];
+  bit en_model = 1'b0;
+  int handovers = 0;
+  int schedule_cycles = 0;
+
+  function automatic void eval(GateList l, longint unsigned t, output int idx,
+                               output longint unsigned start);
+    longint unsigned r;
+    idx = 0;
+    if (t < l.base) begin
+      start = l.base;
+      return;
+    end
+    r = (t - l.base) % longint'(l.cycle);
+    start = t - r;
+    for (int i = 0; i < l.n; i++) begin
+      if (longint'(l.off[i]) <= r) idx = i;
+    end
+  endfunction
+
+  function automatic bit sched_at(GateList l, longint unsigned t);
+    int idx;
+    longint unsigned cs;
+    eval(l, t, idx, cs);
+    return l.sched[idx];
+  endfunction
+
+  function automatic bit be_at(GateList l, longint unsigned t);
+    int idx;
+    longint unsigned cs;
+    eval(l, t, idx, cs);
+    return l.be[idx];
+  endfunction
+
+  // start of the first closed best-effort window after t
+  function automatic longint unsigned close_after(GateList l, longint unsigned t);
+    int idx;
+    longint unsigned cs;
+    longint unsigned stop;
+    eval(l, t, idx, cs);
+    for (int s = 0; s < l.n; s++) begin
+      idx++;
+      if (idx == l.n) begin
+        idx = 0;
+        cs += l.cycle;
+      end
+      if (s == 0) stop = cs + l.off[idx];
+      // a close 65535 ns or more past the end of the current entry counts as none
+      if (!l.be[idx]) return (cs + l.off[idx] - stop >= 65535) ? Never : cs + l.off[idx];
+    end
+    return Never;
+  endfunction
+
+  function automatic longint unsigned next_close(int a, int b, longint unsigned h,
+                                                 longint unsigned t);
+    longint unsigned close_a;
+    close_a = (a >= 0) ? close_after(lists[a], t) : Never;
+    if (b < 0 || close_a < h) return close_a;
+    if (!lists[b].be[0]) return h;
+    return close_after(lists[b], h);
+  endfunction
+
+  function automatic int longest_window(GateList l);
+    longint unsigned best = 0;
+    bit any_closed = 1'b0;
+    for (int i = 0; i < l.n; i++) any_closed |= !l.be[i];
+    if (!any_closed) return 65535;
+    for (int i = 0; i < l.n; i++) begin
+      int prev = (i == 0) ? l.n - 1 : i - 1;
+      if (l.be[i] && !l.be[prev]) begin
+        longint unsigned run = 0;
+        int k = i;
+        while (l.be[k]) begin
+          int nk = (k + 1 == l.n) ? 0 : k + 1;
+          run += ((nk == 0) ? l.cycle : l.off[nk]) - l.off[k];
+          k = nk;
+        end
+        if (run > best) best = run;
+      end
+    end
+    return (best > 65535) ? 65535 : int'(best);
+  endfunction
+
+  function automatic longint unsigned wire_of(int len);
+    longint unsigned bytes = longint'(len) + 64'd20;
+    return bytes * 8;
+  endfunction
+
+  // list in force at each gate cycle, computed three cycles ahead of the checks
+  always @(posedge clk) begin
+    int x;
+    x = cyc + 3;
+    if (gate_valid(x) && (pend_id >= 0) && (x >= pend_ready) && (gate_ns(x) >= pend_h)) begin
+      act_id  = pend_id;
+      pend_id = -1;
+      handovers++;
+    end
+    list_at[x] = act_id;
+    pend_at[x] = pend_id;
+    if (gate_valid(x) && gate_valid(x - 1) && act_id >= 0 && list_at[x-1] == act_id) begin
+      int idx_now;
+      int idx_before;
+      longint unsigned start_now;
+      longint unsigned start_before;
+      eval(lists[act_id], gate_ns(x), idx_now, start_now);
+      eval(lists[act_id], gate_ns(x - 1), idx_before, start_before);
+      if (!gate_step(x) && start_now != start_before) schedule_cycles++;
+    end
+  end
+
+  // register access
+  int ready_cycle;
+  int request_cycle;
+
+  task automatic bus_access(bit write, int off, logic [31:0] data, output logic [31:0] rdata,
+                            output bit err, input int at = -1);
+    int start;
+    if (at >= 0) begin
+      while (cyc != at - 1) @(posedge clk);
+    end else begin
+      @(posedge clk);
+    end
+    start = cyc;
+    request_cycle = cyc + 1;
+    req <= '{valid: 1'b1, write: write, addr: 16'(16'h8000 + off), wdata: data};
+    do begin
+      @(posedge clk);
+      if (cyc > start + 1000) $fatal(1, "no response to the access of 0x%0h", off);
+    end while (!rsp.ready);
+    err = rsp.error;
+    rdata = rsp.rdata;
+    ready_cycle = cyc;
+    req <= '0;
+  endtask
+
+  task automatic wr(int off, logic [31:0] data, bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit err;
+    bus_access(1'b1, off, data, rdata, err);
+    if (err != expect_err) $fatal(1, "write 0x%0h error %0d, expected %0d", off, err, expect_err);
+  endtask
+
+  task automatic rd(int off, output logic [31:0] data, input bit expect_err = 1'b0);
+    bit err;
+    bus_access(1'b0, off, 0, data, err);
+    if (err != expect_err) $fatal(1, "read 0x%0h error %0d, expected %0d", off, err, expect_err);
+  endtask
+
+  task automatic load_list(GateList l, int length_field = -1);
+    for (int i = 0; i < l.n && i < 64; i++) begin
+      wr(4 * i, {l.be[i], l.sched[i], 30'(l.off[i])});
+    end
+    wr(OffBaseLo, l.base[31:0]);
+    wr(OffBaseHi, l.base[63:32]);
+    wr(OffCycle, l.cycle[31:0]);
+    wr(OffLength, (length_field >= 0) ? length_field : l.n);
+  endtask
+
+  // expected refusal bits: base, short, order, cycle, length from bit 4 up
+  function automatic logic [4:0] refusal(GateList l, int length_field, longint unsigned in_time);
+    logic [4:0] why = '0;
+    why[0] = l.base <= in_time;
+    if (length_field < 1 || length_field > 64) why[4] = 1'b1;
+    if (l.cycle < longint'(MinEntry) || l.cycle > 64'd1073741824) why[3] = 1'b1;
+    if (why[4] || why[3]) return why;
+    if (l.off[0] != 0) why[2] = 1'b1;
+    for (int i = 0; i < length_field; i++) begin
+      longint d = ((i + 1 == length_field) ? longint'(l.cycle) : longint'(l.off[i+1])) -
+                  longint'(l.off[i]);
+      if (d <= 0) why[2] = 1'b1;
+      else if (d < longint'(MinEntry)) why[1] = 1'b1;
+    end
+    return why;
+  endfunction
+
+  task automatic commit(GateList l, bit enable, int length_field = -1, bit expect_pending = 1'b1);
+    logic [31:0] st;
+    logic [4:0] why;
+    int len = (length_field >= 0) ? length_field : l.n;
+    wr(OffControl, {30'd0, 1'b1, enable});
+    why = refusal(l, len, in_ns(ready_cycle - 2));
+    // the response comes after the list check, in a cycle with no step in flight
+    begin
+      int d;
+      d = request_cycle + ((why[4] || why[3]) ? 2 : 2 * len + 4);
+      while (1) begin
+        bit quiet = 1'b1;
+        for (int y = d - 65; y <= d - 1; y++) quiet &= !is_step(y);
+        if (quiet) break;
+        d++;
+      end
+      if (ready_cycle != d + 1) begin
+        $fatal(1, "commit answered in cycle %0d, expected %0d", ready_cycle, d + 1);
+      end
+    end
+    if (why == '0) begin
+      lists.push_back(l);
+      pend_id = lists.size() - 1;
+      pend_h = l.base;
+      pend_ready = ready_cycle;
+    end
+    rd(OffStatus, st);
+    if (st[8:4] != why) $fatal(1, "refusal bits %b, expected %b", st[8:4], why);
+    if (st[3] != (why != '0)) $fatal(1, "refused flag %b", st[3]);
+    if (st[2] != (why == '0)) $fatal(1, "pending flag %b", st[2]);
+    if ((why == '0) != expect_pending) $fatal(1, "commit outcome not as planned");
+  endtask
+
+  // steps of the time input
+  task automatic step_to_ns(longint unsigned target);
+    while (cyc < last_step + Delay + 8) @(posedge clk);
+    @(posedge clk);
+    step_to   = {target, 8'($urandom)};
+    step_at   = cyc + 2;
+    step_req  = 1'b1;
+    last_step = step_at;
+    steps_done++;
+    while (step_req) @(posedge clk);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  function automatic longint unsigned rnd(longint unsigned m);
+    return longint'($urandom) % m;
+  endfunction
+
+  function automatic longint unsigned now_ns();
+    return in_ns(cyc);
+  endfunction
+
+  // first gate cycle whose gate time reaches h
+  function automatic int reach_cycle(longint unsigned h);
+    for (int c = cyc - Delay; c <= cyc; c++) begin
+      if (c >= first && in_ns(c) >= h) return c + Delay;
+    end
+    return -1;
+  endfunction
+
+  // checks every cycle
+  gate_query_t query_prev;
+  int checks_gate = 0;
+  int checks_fits = 0;
+  int fits_seen = 0;
+  int never_seen = 0;
+  int frames_started = 0;
+  int tx_hold = 0;
+  bit traffic = 1'b1;
+
+  always @(posedge clk) begin
+    int k;
+    bit exp_sched;
+    bit exp_be;
+    k = cyc;
+    if (rst_n && (k > first + 1)) begin
+      // gate states against the time input Delay cycles earlier
+      exp_sched = 1'b1;
+      exp_be = 1'b1;
+      if (en_model && gate_valid(k) && list_at[k] >= 0) begin
+        exp_sched = sched_at(lists[list_at[k]], gate_ns(k));
+        exp_be = be_at(lists[list_at[k]], gate_ns(k));
+      end
+      if (status.sched_open !== exp_sched || status.be_open !== exp_be) begin
+        $fatal(1, "cycle %0d gate time %0d: sched %b be %b, expected %b %b", k, gate_ns(k),
+               status.sched_open, status.be_open, exp_sched, exp_be);
+      end
+      checks_gate++;
+
+      // guard band for the query of the previous cycle
+      if (k > first + Delay + 8) begin
+        bit exp_fits;
+        bit exp_never;
+        int x;
+        longint unsigned wire_len;
+        bit blank;
+        x = k + 1;
+        wire_len = wire_of(int'(query_prev.len_bytes));
+        blank = gate_step(k - 2) || gate_step(k - 1) || gate_step(k) || gate_step(k + 1);
+        exp_never = 1'b0;
+        if (!query_prev.valid) begin
+          exp_fits = 1'b0;
+        end else if (!en_model) begin
+          exp_fits = 1'b1;
+        end else begin
+          bit open_now;
+          int counted;
+          longint unsigned t;
+          longint unsigned start;
+          longint unsigned close;
+          t = gate_ns(x);
+          open_now = (list_at[x] < 0) || be_at(lists[list_at[x]], t);
+          counted = ((pend_at[x] >= 0) && (k - 1 >= pend_ready + 2)) ? pend_at[x] : -1;
+          close = next_close(list_at[x], counted, pend_h, t);
+          start = (wire_at[k-2] > t) ? wire_at[k-2] : t;
+          exp_fits = open_now && !blank && ((close == Never) || (start + wire_len <= close));
+          exp_never = (list_at[x] >= 0) && (wire_len > longint'(longest_window(lists[list_at[x]])));
+        end
+        if (status.be_fits !== exp_fits || status.be_never_fits !== exp_never) begin
+          $fatal(1, "cycle %0d len %0d: fits %b never %b, expected %b %b", k, query_prev.len_bytes,
+                 status.be_fits, status.be_never_fits, exp_fits, exp_never);
+        end
+        checks_fits++;
+        fits_seen += int'(status.be_fits && en_model);
+        never_seen += int'(status.be_never_fits);
+      end
+    end
+
+    // enable as seen by the status of the next cycle
+    if (rsp.ready && !rsp.error && req.write && (int'(req.addr) == 'h8000 + OffControl)) begin
+      en_model = req.wdata[0];
+    end
+
+    // wire model
+    if (gate_valid(k)) begin
+      longint unsigned w;
+      w = wire_at[k];
+      if (gate_step(k) && gate_valid(k - 1)) begin
+        w = gate_ns(k) + ((w > gate_ns(k - 1)) ? w - gate_ns(k - 1) : 0);
+      end
+      if (tx.valid) begin
+        longint unsigned start;
+        start = (w > gate_ns(k)) ? w : gate_ns(k);
+        // a best-effort frame started on be_fits must leave the wire before the gate closes
+        if (tx.cls == ClassBestEffort && en_model) begin
+          longint unsigned close;
+          int counted;
+          counted = (pend_at[k] >= 0 && k - 2 >= pend_ready + 2) ? pend_at[k] : -1;
+          if (list_at[k] >= 0 && !be_at(lists[list_at[k]], start)) begin
+            $fatal(1, "cycle %0d frame starts in a closed window", k);
+          end
+          close = next_close(list_at[k], counted, pend_h, start);
+          if (close != Never && start + wire_of(int'(tx.len_bytes)) > close) begin
+            $fatal(1, "cycle %0d frame of %0d bytes overlaps the close at %0d", k, tx.len_bytes,
+                   close);
+          end
+          frames_started++;
+        end
+        w = start + wire_of(int'(tx.len_bytes));
+      end
+      wire_at[k+1] = w;
+    end else begin
+      wire_at[k+1] = 0;
+    end
+
+    // egress model: query every cycle, start a frame the cycle after be_fits
+    tx <= '0;
+    if (tx_hold > 0) tx_hold--;
+    if (traffic && status.be_fits && query_prev.valid && tx_hold == 0 && ($urandom % 4 == 0)) begin
+      tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: query_prev.len_bytes};
+      tx_hold = int'(wire_of(int'(query_prev.len_bytes)) / 16) + 2;
+    end else if (traffic && status.sched_open && tx_hold == 0 && ($urandom % 400 == 0)) begin
+      tx <= '{valid: 1'b1, cls: ClassScheduled, len_bytes: 11'(64 + $urandom % 200)};
+      tx_hold = 60;
+    end
+    query_prev = query;
+    query <= '{
+        valid: ($urandom % 10 != 0),
+        len_bytes: 11'(($urandom % 8 == 0) ? $urandom % 2048 : 64 + $urandom % 1459)
+    };
+  end
+
+  // list builders
+  function automatic GateList make_list(longint unsigned base, longint unsigned cycle,
+                                        longint unsigned offs[$], bit sched[$], bit be[$]);
+    GateList l = new();
+    l.base = base;
+    l.cycle = cycle;
+    l.n = offs.size();
+    for (int i = 0; i < l.n && i < 64; i++) begin
+      l.off[i] = offs[i];
+      l.sched[i] = sched[i];
+      l.be[i] = be[i];
+    end
+    return l;
+  endfunction
+
+  // scenario
+  initial begin
+    GateList a, b, c, d, bad;
+    logic [31:0] value;
+    int hc;
+    int unsigned pick;
+    longint unsigned h;
+
+    for (int i = 0; i < MaxCycles; i++) begin
+      list_at[i] = -1;
+      pend_at[i] = -1;
+    end
+    req = '0;
+    query = '0;
+    query_prev = '0;
+    tx = '0;
+    repeat (4) @(posedge clk);
+    first = cyc + 1;
+    last_step = first;
+    rst_n <= 1'b1;
+    run(Delay + 20);
+
+    // refused lists
+    bad = make_list(now_ns() + 200_000, 5000, '{0, 3000, 3000}, '{1, 0, 1}, '{0, 1, 0});
+    load_list(bad);
+    commit(bad, 1'b0, -1, 1'b0);
+    bad = make_list(now_ns() + 200_000, 5000, '{5, 3000}, '{1, 0}, '{0, 1});
+    load_list(bad);
+    commit(bad, 1'b0, -1, 1'b0);
+    bad = make_list(now_ns() + 200_000, 5000, '{0, 3000, 3500}, '{1, 0, 1}, '{0, 1, 0});
+    load_list(bad);
+    commit(bad, 1'b0, -1, 1'b0);
+    bad = make_list(now_ns() + 200_000, 5000, '{0, 6000}, '{1, 0}, '{0, 1});
+    load_list(bad);
+    commit(bad, 1'b0, -1, 1'b0);
+    bad = make_list(now_ns() + 200_000, 4400, '{0, 3000, 3500}, '{1, 0, 1}, '{0, 1, 0});
+    load_list(bad);
+    commit(bad, 1'b0, -1, 1'b0);
+    bad = make_list(now_ns() + 200_000, 999, '{0}, '{1}, '{1});
+    load_list(bad);
+    commit(bad, 1'b0, -1, 1'b0);
+    bad = make_list(now_ns() + 200_000, 5000, '{0, 3000}, '{1, 0}, '{0, 1});
+    load_list(bad, 0);
+    commit(bad, 1'b0, 0, 1'b0);
+    load_list(bad, 65);
+    commit(bad, 1'b0, 65, 1'b0);
+    bad = make_list(now_ns() - 10, 5000, '{0, 3000}, '{1, 0}, '{0, 1});
+    load_list(bad);
+    commit(bad, 1'b0, -1, 1'b0);
+    rd(OffStatus, value);
+    if (value[0] || value[2]) $fatal(1, "a refused list became active or pending");
+    $display("refusals checked");
+
+    // list A, then the write lock while it waits
+    a = make_list(
+        now_ns() + 40_000,
+        40_000,
+        '{0, 2000, 6000, 20000, 23000, 36000},
+        '{1, 0, 0, 1, 0, 1},
+        '{0, 1, 1, 0, 1, 1}
+    );
+    load_list(a);
+    commit(a, 1'b1);
+    wr(OffBaseLo, 32'h1234, 1'b1);
+    wr(OffControl, 32'h3, 1'b1);
+    rd(0, value, 1'b1);
+    while (reach_cycle(a.base) < 0) @(posedge clk);
+    hc = reach_cycle(a.base);
+    begin
+      bit err;
+      bus_access(1'b1, OffBaseLo, 32'h5555, value, err, hc - 1);
+      if (!err) $fatal(1, "write one cycle before the handover was accepted");
+    end
+    run(10);
+    rd(OffStatus, value);
+    if (value[2:0] != 3'b011) $fatal(1, "list A not active after its handover: %b", value[2:0]);
+    rd(OffActWindow, value);
+    if (value != longest_window(a)) $fatal(1, "window %0d, expected %0d", value, longest_window(a));
+    // shadow read back
+    wr(4 * 7, 32'hC000_2710);
+    rd(4 * 7, value);
+    if (value != 32'hC000_2710) $fatal(1, "shadow entry read back %h", value);
+    wr(OffStatus, 32'h0, 1'b1);
+    rd('h12C, value, 1'b1);
+    wr('h3FC, 32'h0, 1'b1);
+    $display("list A active at cycle %0d", hc);
+
+    // steps across events and cycle boundaries of A
+    run(3000);
+    step_to_ns(now_ns() - 5_000);
+    run(400);
+    step_to_ns(now_ns() + 3 * 40_000 + 17_000);
+    run(400);
+    begin
+      int idx;
+      longint unsigned cs;
+      eval(a, now_ns(), idx, cs);
+      step_to_ns(cs - 300);
+      run(300);
+      eval(a, now_ns(), idx, cs);
+      step_to_ns(cs + 40_000 + 20_000 - 1);
+      run(300);
+      eval(a, now_ns(), idx, cs);
+      step_to_ns(cs + 40_000 + 23_000);
+      run(300);
+      step_to_ns(now_ns() - 40_000 * 7 - 2_000);
+    end
+    run(Delay);
+    step_to_ns(now_ns() + 100);
+    run(Delay - 2);
+    step_to_ns(now_ns() + 64'd1_000_000_012_345);
+    run(500);
+    adv_force = StepHigh;
+    run(200);
+    adv_force = StepLow;
+    run(200);
+    adv_force = StepHigh + 1;
+    run(200);
+    adv_force = 0;
+    run(200);
+    last_step = cyc;
+    step_to_ns(64'h0000_0100_0000_0000 + 12_345);
+    run(2000);
+    $display("steps on list A done");
+
+    // list B waits with its first window closed, steps before and across its handover
+    h = now_ns() + 300_000;
+    b = make_list(h, 13_000, '{0, 1500, 8000, 11000}, '{1, 0, 1, 0}, '{0, 1, 1, 0});
+    load_list(b);
+    step_to_ns(now_ns() + 1_000);
+    commit(b, 1'b1);
+    if (ready_cycle < last_step + 66) $fatal(1, "commit completed with a step in flight");
+    run(1500);
+    step_to_ns(now_ns() - 50_000);
+    run(2000);
+    step_to_ns(h - 20_000);
+    run(1000);
+    step_to_ns(h);
+    run(200);
+    rd(OffStatus, value);
+    if (value[2:0] != 3'b001) $fatal(1, "list B not active after the forward step: %b", value);
+    step_to_ns(h - 20_000);
+    run(3000);
+    step_to_ns(h + 13_000 * 3 + 7_999);
+    run(2000);
+    $display("list B active, handover by step");
+
+    // list C waits with its first window open and takes over at its base
+    c = make_list(now_ns() + 150_000, 7_000, '{0, 4000, 5000}, '{0, 1, 0}, '{1, 0, 1});
+    load_list(c);
+    commit(c, 1'b1);
+    run(300);
+    step_to_ns(now_ns() - 30_000);
+    while (reach_cycle(c.base) < 0) @(posedge clk);
+    hc = reach_cycle(c.base);
+    step_to_ns(c.base - 30_000);
+    if (cyc >= hc - 2) $fatal(1, "step after the handover reached the gate");
+    begin
+      bit err;
+      bus_access(1'b1, OffBaseLo, 32'h0BAD_CAFE, value, err, hc);
+      if (err) $fatal(1, "write in the handover cycle was refused");
+    end
+    rd(OffBaseLo, value);
+    if (value != 32'h0BAD_CAFE) $fatal(1, "write in the handover cycle went elsewhere");
+    rd(OffActBaseLo, value);
+    if (value != c.base[31:0]) $fatal(1, "active base %h", value);
+    $display("list C active at cycle %0d", hc);
+
+    // gating off and on
+    run(1000);
+    wr(OffControl, 32'h0);
+    run(2000);
+    wr(OffControl, 32'h1);
+
+    // a long run on C with a rate-corrected time base and steps both ways
+    for (int i = 0; i < 260; i++) begin
+      longint unsigned t;
+      int idx;
+      longint unsigned cs;
+      run(1500 + int'($urandom % 2000));
+      t = now_ns();
+      eval(c, t, idx, cs);
+      pick = $urandom % 6;
+      unique case (pick)
+        0: step_to_ns(t - 1 - rnd(20_000));
+        1: step_to_ns(t + 1 + rnd(200_000));
+        2: step_to_ns(cs + 7_000 * (1 + rnd(5)) + c.off[int'(rnd(3))]);
+        3: step_to_ns(cs - 7_000 * (rnd(5)) + c.off[int'(rnd(3))] - 1);
+        4: step_to_ns(cs - 7_000 * (1 + rnd(3)));
+        default: step_to_ns(t + 64'd1_000_000_000 * (1 + rnd(4)) + rnd(7_000));
+      endcase
+    end
+    $display("long run on list C done");
+
+    // a full list of 64 entries, reached by a pending handover and stepped around
+    begin
+      longint unsigned offs[$];
+      bit s[$];
+      bit e[$];
+      for (int i = 0; i < 64; i++) begin
+        offs.push_back(i * 1100 + ((i > 0) ? rnd(80) : 0));
+        s.push_back(1'($urandom));
+        e.push_back(1'($urandom));
+      end
+      // the base falls on an event of list C
+      d = make_list(
+          c.base + ((now_ns() + 120_000 - c.base) / 7_000 + 1) * 7_000 + 4_000,
+          64 * 1100 + 500,
+          offs,
+          s,
+          e
+      );
+    end
+    load_list(d);
+    commit(d, 1'b1);
+    while (reach_cycle(d.base) < 0) @(posedge clk);
+    run(400);
+    for (int i = 0; i < 80; i++) begin
+      longint unsigned t;
+      int idx;
+      longint unsigned cs;
+      run(1500 + int'($urandom % 1500));
+      t = now_ns();
+      eval(d, t, idx, cs);
+      pick = $urandom % 4;
+      unique case (pick)
+        0: step_to_ns(t - 1 - rnd(100_000));
+        1: step_to_ns(cs + d.cycle * (1 + rnd(9)) + d.off[int'(rnd(64))]);
+        2: step_to_ns(cs + d.off[int'(rnd(64))] - 1);
+        default: step_to_ns(t + rnd(300_000));
+      endcase
+    end
+    run(3000);
+
+    if (handovers != 4) $fatal(1, "%0d handovers, expected 4", handovers);
+    if (schedule_cycles < 1000) $fatal(1, "only %0d schedule cycles", schedule_cycles);
+    if (fits_seen == 0 || never_seen == 0 || frames_started == 0) begin
+      $fatal(1, "guard band not exercised: fits %0d never %0d frames %0d", fits_seen, never_seen,
+             frames_started);
+    end
+    $display("cycles %0d, schedule cycles %0d, gate checks %0d, guard checks %0d", cyc,
+             schedule_cycles, checks_gate, checks_fits);
+    $display("steps %0d, best-effort frames %0d, fits %0d, never fits %0d", steps_done,
+             frames_started, fits_seen, never_seen);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,186 @@
+`include "mtm_assert.svh"
+
+module mtm_gate_exec
+  import mtm_pkg::*;
+  import mtm_gate_pkg::*;
+(
+    input  logic              clk_i,
+    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic              rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // only the lead tap of the time base is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gate_tb_t          tb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  list_cfg_t   [1:0] cfg_i,
+    input  gate_slot_t        handover_i,
+    input  logic              hold_i,
+    input  gate_slot_t        resolve_cur_i,
+    input  gate_slot_t        resolve_next_i,
+    output list_rd_t          rd_o,
+    output list_rd_t          close_rd_o,
+    input  gate_entry_t [1:0] entry_i,
+    input  close_t            close_i,
+    output gate_slot_t        cur_o
+);
+
+  typedef enum logic [2:0] {
+    FetIdle,
+    FetIssueEntry,
+    FetTakeEntry,
+    FetIssueNext,
+    FetTakeNext,
+    FetSum,
+    FetClose
+  } fetch_state_e;
+
+  gate_slot_t cur_q;
+  gate_slot_t next_q;
+
+  fetch_state_e fetch_q;
+  logic fetch_list_q;
+  index_t fetch_index_q;
+  index_t fetch_succ_q;
+  logic fetch_wrap_q;
+  gate_ns_t fetch_cycle_start_q;
+  gate_entry_t fetch_entry_q;
+  close_t fetch_close_q;
+  offset_t fetch_succ_offset_q;
+  gate_ns_t fetch_start_q;
+  gate_ns_t fetch_stop_q;
+
+  gate_ns_t lead_ns;
+  logic load;
+  logic event_due;
+  cycle_t next_cycle;
+  length_t next_length;
+  cycle_t fetch_cycle;
+  length_t fetch_length;
+  logic next_wrap;
+  gate_slot_t fetched;
+
+  assign lead_ns = tb_i.ns[TapLead];
+  assign load = tb_i.valid[TapLead] && tb_i.mark[TapLead];
+  assign event_due = tb_i.valid[TapLead] && !tb_i.mark[TapLead] && next_q.valid &&
+                     (lead_ns >= next_q.start);
+  assign next_cycle = cfg_i[next_q.list].cycle;
+  assign next_length = cfg_i[next_q.list].length;
+  assign fetch_cycle = cfg_i[fetch_list_q].cycle;
+  assign fetch_length = cfg_i[fetch_list_q].length;
+  assign next_wrap = (length_t'(next_q.index) + 1'b1) == next_length;
+
+  always_comb begin
+    fetched = '0;
+    fetched.valid = 1'b1;
+    fetched.list = fetch_list_q;
+    fetched.index = fetch_index_q;
+    fetched.gates = fetch_entry_q.gates;
+    fetched.cycle_start = fetch_cycle_start_q;
+    fetched.start = fetch_start_q;
+    fetched.stop = fetch_stop_q;
+    fetched.close_far = fetch_close_q == CloseFar;
+    fetched.close = fetch_stop_q + NsW'(fetch_close_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q <= '0;
+      next_q <= '0;
+      fetch_q <= FetIdle;
+      fetch_list_q <= 1'b0;
+      fetch_index_q <= '0;
+      fetch_succ_q <= '0;
+      fetch_wrap_q <= 1'b0;
+      fetch_cycle_start_q <= '0;
+      fetch_entry_q <= '0;
+      fetch_close_q <= '0;
+      fetch_succ_offset_q <= '0;
+      fetch_start_q <= '0;
+      fetch_stop_q <= '0;
+    end else if (load) begin
+      // step reaches the executor
+      cur_q   <= resolve_cur_i;
+      next_q  <= resolve_next_i;
+      fetch_q <= FetIdle;
+    end else if (event_due) begin
+      // next entry comes into force, fetch the one after it
+      cur_q <= next_q;
+      next_q.valid <= 1'b0;
+      fetch_list_q <= next_q.list;
+      fetch_index_q <= next_wrap ? '0 : next_q.index + 1'b1;
+      fetch_cycle_start_q <= next_q.cycle_start + (next_wrap ? NsW'(next_cycle) : '0);
+      fetch_q <= FetIssueEntry;
+    end else begin
+      unique case (fetch_q)
+        FetIssueEntry: begin
+          if (!hold_i) begin
+            fetch_q <= FetTakeEntry;
+          end
+        end
+        FetTakeEntry: begin
+          fetch_entry_q <= entry_i[fetch_list_q];
+          fetch_close_q <= close_i;
+          fetch_wrap_q <= (length_t'(fetch_index_q) + 1'b1) == fetch_length;
+          fetch_succ_q <= ((length_t'(fetch_index_q) + 1'b1) == fetch_length) ? '0 :
+                          fetch_index_q + 1'b1;
+          fetch_q <= FetIssueNext;
+        end
+        FetIssueNext: begin
+          if (!hold_i) begin
+            fetch_q <= FetTakeNext;
+          end
+        end
+        FetTakeNext: begin
+          fetch_succ_offset_q <= entry_i[fetch_list_q].offset;
+          fetch_q <= FetSum;
+        end
+        FetSum: begin
+          fetch_start_q <= fetch_cycle_start_q + NsW'(fetch_entry_q.offset);
+          fetch_stop_q <= fetch_cycle_start_q + NsW'(fetch_wrap_q ? fetch_cycle :
+                                                     cycle_t'(fetch_succ_offset_q));
+          fetch_q <= FetClose;
+        end
+        FetClose: begin
+          // a pending handover at or before the fetched entry replaces it
+          if (handover_i.valid && (handover_i.start <= fetch_start_q)) begin
+            next_q <= handover_i;
+          end else begin
+            next_q <= fetched;
+          end
+          fetch_q <= FetIdle;
+        end
+        default: begin
+          if (handover_i.valid && (!next_q.valid ||
+                                   (!next_q.handover && (handover_i.start <= next_q.start)))) begin
+            next_q <= handover_i;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    rd_o = '{en: 1'b0, list: fetch_list_q, index: fetch_index_q};
+    close_rd_o = '{en: 1'b0, list: fetch_list_q, index: fetch_index_q};
+    if (!load && !event_due && !hold_i) begin
+      if (fetch_q == FetIssueEntry) begin
+        rd_o.en = 1'b1;
+        close_rd_o.en = 1'b1;
+      end
+      if (fetch_q == FetIssueNext) begin
+        rd_o.en = 1'b1;
+        rd_o.index = fetch_succ_q;
+      end
+    end
+  end
+
+  assign cur_o = cur_q;
+
+  // entries are long enough that every fetch ends before its entry is due
+  `MTM_ASSERT(FetchInTime,
+              (fetch_q == FetClose) && tb_i.valid[TapLead] && !load |-> lead_ns < fetch_start_q)
+  `MTM_ASSERT(EventNotDuringFetch, event_due |-> fetch_q == FetIdle)
+  `MTM_COVER(HandoverEvent, event_due && next_q.handover)
+
+endmodule

@@ -1,0 +1,154 @@
+package mtm_gate_pkg;
+
+  import mtm_pkg::*;
+
+  // gate pipeline
+  // The executor runs GateLead cycles ahead of the gate, so that the guard band has the next
+  // close of the cycle in which a queried frame would start.
+  localparam int unsigned GateDelay = 64;
+  localparam int unsigned GateLead = 5;
+  localparam int unsigned GateTaps = GateLead + 2;
+  localparam int unsigned TapLead = 0;
+  localparam int unsigned TapGuard = GateLead - 3;
+  localparam int unsigned TapGate = GateLead;
+  localparam int unsigned TapPrev = GateLead + 1;
+
+  // time base, advance in 1/256 ns
+  localparam int unsigned NsW = 64;
+  localparam int unsigned FracW = 8;
+  localparam int unsigned TimeW = NsW + FracW;
+  localparam int unsigned AdvanceW = 13;
+  localparam int unsigned AdvanceMin = 3584;
+  localparam int unsigned AdvanceMax = 4416;
+  localparam int unsigned DelayDepth = 64;
+  localparam int unsigned DelayPtrW = $clog2(DelayDepth);
+  localparam int unsigned DelayW = AdvanceW + 1;
+  localparam int unsigned DelayRead = GateDelay - GateLead - 1;
+
+  // gate lists
+  localparam int unsigned ListDepth = 64;
+  localparam int unsigned IndexW = $clog2(ListDepth);
+  localparam int unsigned LengthW = IndexW + 1;
+  localparam int unsigned OffsetW = 30;
+  localparam int unsigned CycleW = OffsetW + 1;
+  localparam int unsigned MinEntryNs = 1000;
+  localparam int unsigned MaxCycleNs = 1 << OffsetW;
+  localparam int unsigned EntryW = OffsetW + 2;
+  localparam int unsigned RemBits = 2;
+  localparam int unsigned RemCycles = NsW / RemBits;
+
+  // time to the next best-effort close, all ones means out of reach
+  localparam int unsigned CloseW = 16;
+  localparam int unsigned CloseRamW = 2 * CloseW;
+  localparam int unsigned PairW = IndexW - 1;
+
+  // wire model
+  localparam int unsigned ByteNs = 8;
+  localparam int unsigned OverheadBytes = 20;
+
+  // register window of one port, word offsets
+  localparam int unsigned RegWindowW = 10;
+  localparam int unsigned RegBaseLo = 'h100;
+  localparam int unsigned RegBaseHi = 'h104;
+  localparam int unsigned RegCycle = 'h108;
+  localparam int unsigned RegLength = 'h10C;
+  localparam int unsigned RegControl = 'h110;
+  localparam int unsigned RegStatus = 'h114;
+  localparam int unsigned RegActBaseLo = 'h118;
+  localparam int unsigned RegActBaseHi = 'h11C;
+  localparam int unsigned RegActCycle = 'h120;
+  localparam int unsigned RegActLength = 'h124;
+  localparam int unsigned RegActWindow = 'h128;
+
+  typedef logic [NsW-1:0] gate_ns_t;
+  typedef logic [TimeW-1:0] gate_time_t;
+  typedef logic [AdvanceW-1:0] advance_t;
+  typedef logic [OffsetW-1:0] offset_t;
+  typedef logic [CycleW-1:0] cycle_t;
+  typedef logic [IndexW-1:0] index_t;
+  typedef logic [LengthW-1:0] length_t;
+  typedef logic [CloseW-1:0] close_t;
+  typedef logic [PairW-1:0] pair_t;
+
+  localparam close_t CloseFar = '1;
+
+  typedef struct packed {
+    logic be;
+    logic sched;
+  } gates_t;
+
+  // list RAM word
+  typedef struct packed {
+    gates_t  gates;
+    offset_t offset;
+  } gate_entry_t;
+
+  // shared time base bus, tap k carries the gate time of cycle c + GateLead - k
+  typedef struct packed {
+    logic                    step;
+    logic                    quiet;
+    gate_ns_t                in_ns;
+    gate_ns_t                prev_ns;
+    logic [GateTaps-1:0]     valid;
+    logic [GateTaps-1:0]     mark;
+    gate_ns_t [GateTaps-1:0] ns;
+  } gate_tb_t;
+
+  typedef struct packed {
+    gate_ns_t base;
+    cycle_t   cycle;
+    length_t  length;
+  } list_cfg_t;
+
+  // facts gathered by the list check
+  typedef struct packed {
+    gates_t first_gates;
+    cycle_t first_span;
+    close_t first_close;
+    close_t window;
+  } list_info_t;
+
+  typedef struct packed {
+    logic length;
+    logic cycle;
+    logic order;
+    logic short_entry;
+    logic base;
+  } refuse_t;
+
+  // one entry placed in time
+  typedef struct packed {
+    logic     valid;
+    logic     handover;
+    logic     list;
+    index_t   index;
+    gates_t   gates;
+    gate_ns_t cycle_start;
+    gate_ns_t start;
+    gate_ns_t stop;
+    logic     close_far;
+    gate_ns_t close;
+  } gate_slot_t;
+
+  typedef struct packed {
+    logic   en;
+    logic   list;
+    index_t index;
+  } list_rd_t;
+
+  // saturating sum used for close distances
+  function automatic close_t close_add(cycle_t span, close_t rest);
+    logic [CycleW:0] sum;
+    sum = {1'b0, span} + (CycleW + 1)'(rest);
+    if ((rest == CloseFar) || (sum >= (CycleW + 1)'(CloseFar))) begin
+      return CloseFar;
+    end
+    return close_t'(sum);
+  endfunction
+
+  // wire time of a frame with preamble and gap
+  function automatic logic [CloseW-1:0] wire_ns(len_t len_bytes);
+    return CloseW'((int'(len_bytes) + OverheadBytes) * ByteNs);
+  endfunction
+
+endpackage

@@ -1,0 +1,157 @@
+`include "mtm_assert.svh"
+
+module mtm_gate_timebase
+  import mtm_pkg::*;
+  import mtm_gate_pkg::*;
+(
+    input  logic               clk_i,
+    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic               rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic     [NsW-1:0] time_ns_i,
+    input  logic     [    7:0] time_frac_i,
+    output gate_tb_t           tb_o
+);
+
+  localparam int unsigned SinceW = $clog2(GateDelay + 2);
+  localparam logic [SinceW-1:0] SinceMax = SinceW'(GateDelay + 1);
+  localparam logic [DelayPtrW-1:0] ReadAhead = DelayPtrW'(DelayDepth - (DelayRead - 2));
+  localparam logic [DelayPtrW:0] FillDone = (DelayPtrW + 1)'(DelayRead);
+
+  gate_time_t time_in;
+  gate_time_t in_q;
+  gate_ns_t prev_ns_q;
+  logic in_valid_q;
+  gate_time_t advance;
+  logic is_step;
+  logic step_q;
+  advance_t advance_q;
+  gate_time_t step_time_q;
+  logic [SinceW-1:0] since_q;
+
+  logic [DelayPtrW-1:0] wr_ptr_q;
+  logic [DelayW-1:0] line_out;
+  logic [DelayPtrW:0] fill_q;
+  logic filled;
+
+  gate_time_t acc_q;
+  logic acc_valid_q;
+  logic acc_mark_q;
+  gate_ns_t [GateTaps-1:1] tap_ns_q;
+  logic [GateTaps-1:1] tap_valid_q;
+  logic [GateTaps-1:1] tap_mark_q;
+
+  // step detection
+  assign time_in = {time_ns_i, time_frac_i};
+  assign advance = time_in - in_q;
+  assign is_step = !in_valid_q || (advance < TimeW'(AdvanceMin)) || (advance > TimeW'(AdvanceMax));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_q <= '0;
+      prev_ns_q <= '0;
+      in_valid_q <= 1'b0;
+      step_q <= 1'b0;
+      advance_q <= '0;
+      step_time_q <= '0;
+      since_q <= SinceMax;
+    end else begin
+      in_q <= time_in;
+      prev_ns_q <= in_q[TimeW-1:FracW];
+      in_valid_q <= 1'b1;
+      step_q <= is_step;
+      advance_q <= advance_t'(advance);
+      if (is_step) begin
+        step_time_q <= time_in;
+      end
+      if (step_q) begin
+        since_q <= '0;
+      end else if (since_q != SinceMax) begin
+        since_q <= since_q + 1'b1;
+      end
+    end
+  end
+
+  // delay line of advances and step marks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      fill_q   <= '0;
+    end else begin
+      if (in_valid_q) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+      end
+      if (!filled) begin
+        fill_q <= fill_q + 1'b1;
+      end
+    end
+  end
+
+  assign filled = (fill_q == FillDone);
+
+  mtm_sram_2p #(
+      .Depth(DelayDepth),
+      .Width(DelayW)
+  ) u_line (
+      .clk_i    (clk_i),
+      .wr_en_i  (in_valid_q),
+      .wr_addr_i(wr_ptr_q),
+      .wr_data_i({step_q, advance_q}),
+      .rd_en_i  (in_valid_q),
+      .rd_addr_i(wr_ptr_q + ReadAhead),
+      .rd_data_o(line_out)
+  );
+
+  // gate time accumulator, GateLead cycles ahead of the gate
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= '0;
+      acc_valid_q <= 1'b0;
+      acc_mark_q <= 1'b0;
+    end else if (filled) begin
+      acc_valid_q <= 1'b1;
+      acc_mark_q  <= line_out[DelayW-1];
+      if (line_out[DelayW-1]) begin
+        acc_q <= step_time_q;
+      end else begin
+        acc_q <= acc_q + TimeW'(line_out[AdvanceW-1:0]);
+      end
+    end
+  end
+
+  // taps down to the gate and one cycle past it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_ns_q <= '0;
+      tap_valid_q <= '0;
+      tap_mark_q <= '0;
+    end else begin
+      tap_ns_q[1] <= acc_q[TimeW-1:FracW];
+      tap_valid_q[1] <= acc_valid_q;
+      tap_mark_q[1] <= acc_mark_q;
+      for (int k = 2; k < GateTaps; k++) begin
+        tap_ns_q[k] <= tap_ns_q[k-1];
+        tap_valid_q[k] <= tap_valid_q[k-1];
+        tap_mark_q[k] <= tap_mark_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    tb_o.step = step_q;
+    tb_o.quiet = !step_q && (since_q >= SinceW'(GateDelay)) && acc_valid_q;
+    tb_o.in_ns = in_q[TimeW-1:FracW];
+    tb_o.prev_ns = prev_ns_q;
+    tb_o.valid = {tap_valid_q, acc_valid_q};
+    tb_o.mark = {tap_mark_q, acc_mark_q};
+    tb_o.ns = {tap_ns_q, acc_q[TimeW-1:FracW]};
+  end
+
+  // steps closer than the gate delay would overrun the resolvers
+  `MTM_ASSERT(StepSpacing, step_q && (since_q != SinceMax) |-> since_q >= SinceW'(GateDelay - 1))
+  `MTM_ASSERT_KNOWN(LineKnown, filled ? line_out : '0)
+  `MTM_ASSERT_KNOWN(TapsKnown, tb_o.valid)
+  `MTM_COVER(StepSeen, step_q && acc_valid_q)
+
+endmodule
