@@ -1,0 +1,131 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked from the requirements and the plan alone. Each finding below is a
+failing case they could show. The plan was fixed before the RTL was written.
+Later changes to the architecture were reviewed the same way, and their
+findings follow in the second table.
+
+Severity is high where data is lost, corrupted or a port hangs, and medium where
+a budget or a configuration change breaks.
+
+Findings on the first plan
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A best-effort queue back from a one-segment detour has 412 unread words
+       in the pool segment and 650 in the fixed segment. Its occupancy is 69%
+       of 1536 words, so a 382-word frame is accepted into the fixed segment,
+       which has only 374 free words, and overwrites the oldest unread words.
+     - high
+     - The part of a frame that lands in the fixed segment is checked against
+       the fixed segment's own free words.
+     - Not built yet (pool segments and detours).
+   * - 2
+     - An input stages a 1522-byte frame for port 5 and then a 64-byte frame
+       for port 6. The short frame is reserved at its last word while the
+       port's only best-effort context is still copying the long one, so it
+       has no writer and port 6 reads unwritten words.
+     - high
+     - A staged frame is reserved only when its port's best-effort context is
+       free, so every reservation has an active writer and ages follow
+       reservation order.
+     - Top-level test ``review_stage_order``, and the egress assertion that no
+       read reaches the frontier, on in every test.
+   * - 3
+     - A scheduled frame reserves 382 words, carries 64 bytes with a bad FCS
+       and waits behind a closed gate. Its last data word is written and the
+       frontier passes it before the header rewrite lands, so the egress reads
+       the stale open header.
+     - high
+     - A cut-through writer stays outstanding until its header rewrite is in
+       the SRAM. Its final status is shown to the egress for one cycle before
+       it retires, and an egress that read an open header of a retired writer
+       reads the header again.
+     - Top-level test ``review_ct_errored``, egress unit test (re-read case).
+   * - 4
+     - The second word of a line-rate ingress comes 2 or 3 cycles after the
+       first, so a start rule that waits for a word of lead starts about 4% of
+       frames one cycle later.
+     - high
+     - The egress starts a cut-through frame a fixed number of cycles after
+       its reservation, set for the 3-cycle case, with the frontier as the
+       underrun guard.
+     - Top-level test ``latency`` (1,000 frames, arrival phase swept, all
+       other ports at 100% best-effort load).
+   * - 5
+     - Two older unicast writers hold a queue for about 380 cycles, so a
+       multicast reference stays unwritten. A second multicast frame to that
+       queue would hold the shared reservation pipeline and overflow other
+       ports' staging.
+     - medium
+     - A multicast request that meets a pending reference is refused for that
+       turn and retried on its port's next turn.
+     - Not built yet (multicast ring).
+   * - 6
+     - The gate time lags the time input by P cycles, and a time unit that
+       corrects its rate would make every change of increment a step.
+     - high
+     - The delayed timebase stays as the gate's fixed latency (P = 64). A step
+       is an advance outside a normal range around 15.625 ns, and steps must
+       be at least P cycles apart.
+     - See the gate tests.
+   * - 7
+     - A waiting shadow list closes the best-effort gate at its base time, but
+       a frame started just before passes the guard band against the active
+       list. A forward step across the base is resolved in the old list.
+     - high
+     - While a list waits, the next close is the earlier of the active list's
+       next close and the handover. The step resolver decides which list is in
+       force.
+     - See the gate tests.
+   * - 8
+     - Reset asserts while an ingress is 200 words into a frame. After reset
+       the MAC continues the frame and the tail is taken as a new frame.
+     - high
+     - Each ingress discards beats up to and including the first tlast after
+       reset and counts the discard. The MAC aborts an egress frame cut by
+       reset.
+     - Top-level test ``reset`` (reset under full traffic, an access on every
+       port and on APB in the first cycle after reset).
+   * - 9
+     - The ring size changes while ring references are still queued, and an
+       empty best-effort queue standing in a pool bank keeps it.
+     - medium
+     - A new ring size is taken only when the ring is empty and the banks it
+       claims are free, otherwise PSLVERR. An idle queue moves to its return
+       point and releases its segment.
+     - Not built yet (multicast ring, pool segments).
+   * - 10
+     - The formal build has 2 pool banks and the ring takes at least one, so a
+       pool bank released while another writer reaches into the next bank
+       cannot occur in the proofs.
+     - medium
+     - The ring can be off, and the proofs run with the ring off and with a
+       one-bank ring.
+     - Not built yet (formal proofs).
+   * - 11
+     - A detour in a single pool bank takes one write a cycle, so two
+       back-to-back long frames in it overflow a 512-word staging RAM.
+     - high
+     - A pool segment is F pool banks striped like a fixed segment, and
+       staging holds 1024 words per port.
+     - Top-level test ``uniform90`` covers the staging size. The pool part is
+       not built yet.
+   * - 12
+     - A ring of N/2 banks is nearly all taken by the read rotation, so ring
+       writes starve at line-rate broadcast.
+     - medium
+     - The ring holds N banks by default, and N/2 remains a setting with its
+       limit stated.
+     - Not built yet (multicast ring).

@@ -1,0 +1,812 @@
+Montuno-TM interface specification
+===================================
+
+Montuno-TM is the buffer manager and egress scheduler of an N-port 1 Gb/s
+time-sensitive Ethernet switch. Frames arrive on N AXI4-Stream ingress ports,
+are written once into a shared buffer of single-port SRAM banks and leave on N
+AXI4-Stream egress ports. Every output port owns two queues, a scheduled queue
+that forwards cut-through with a fixed latency and a best-effort queue that
+stores whole frames. The MACs, the forwarding lookup and the time unit are
+outside the block. Everything runs on one clock, ``clk_i``, at 64 MHz.
+
+This document is the reference for everything seen at the ports and in the
+registers. A verifier must be able to predict every outcome from it.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Ports N
+     - Banks
+     - Fixed banks per queue (F)
+     - Bank size
+     - Define
+   * - large
+     - 16
+     - 128
+     - 2
+     - 512 x 32
+     - (none)
+   * - small
+     - 8
+     - 64
+     - 2
+     - 512 x 32
+     - ``MTM_BUILD_SMALL``
+   * - formal
+     - 2
+     - 6
+     - 1
+     - 8 x 32
+     - ``MTM_BUILD_FORMAL``
+
+The formal build holds the buffer core only and limits frames to 28 bytes, so
+that a frame fits in one 8-word segment. The ingress frame checks below use the
+product builds' limits of 64 and 1522 bytes.
+
+Ports
+-----
+
+Per-port signals are packed arrays indexed by port, ``[N-1:0]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - 64 MHz clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``s_axis_tvalid_i``
+     - in
+     - N
+     - ingress valid
+   * - ``s_axis_tready_o``
+     - out
+     - N
+     - ingress ready
+   * - ``s_axis_tdata_i``
+     - in
+     - N x 32
+     - ingress data, byte 0 of the beat in bits [7:0]
+   * - ``s_axis_tkeep_i``
+     - in
+     - N x 4
+     - ingress byte enables
+   * - ``s_axis_tlast_i``
+     - in
+     - N
+     - last beat of a frame
+   * - ``s_axis_tuser_i``
+     - in
+     - N x (N + 8)
+     - ingress side band, see below
+   * - ``m_axis_tvalid_o``
+     - out
+     - N
+     - egress valid
+   * - ``m_axis_tready_i``
+     - in
+     - N
+     - egress ready
+   * - ``m_axis_tdata_o``
+     - out
+     - N x 32
+     - egress data
+   * - ``m_axis_tkeep_o``
+     - out
+     - N x 4
+     - egress byte enables
+   * - ``m_axis_tlast_o``
+     - out
+     - N
+     - last beat of a frame
+   * - ``m_axis_tuser_o``
+     - out
+     - N x 10
+     - egress side band, see below
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error
+   * - ``time_ns_i``
+     - in
+     - 64
+     - time in nanoseconds, synchronous to ``clk_i``
+   * - ``time_frac_i``
+     - in
+     - 8
+     - fraction of a nanosecond in 1/256 ns
+
+Ingress side band
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Sampled on
+     - Meaning
+   * - [N-1:0]
+     - dest
+     - first beat
+     - destination port bitmap from the forwarding lookup
+   * - [N]
+     - cls
+     - first beat
+     - 1 scheduled, 0 best effort
+   * - [N+6:N+1]
+     - stream
+     - first beat
+     - stream index of a scheduled frame
+   * - [N+7]
+     - fcs_error
+     - last beat
+     - the MAC found a bad FCS
+
+Egress side band
+^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [0]
+     - errored
+     - valid on the last beat: the frame must be sent with a bad FCS
+   * - [9:1]
+     - itime
+     - the frame's ingress time field, the same on every beat
+
+Frames on the streams
+---------------------
+
+A frame is a sequence of beats ending with ``tlast``. Every beat but the last
+carries four bytes (``tkeep`` = 1111). The last beat carries one to four bytes
+from bit 0 up (``tkeep`` = 0001, 0011, 0111 or 1111). Any other ``tkeep`` is a
+bad-tkeep error. The frame length counts every byte of the frame including its
+FCS, as the MAC delivers it. A frame shorter than 64 bytes is a runt, and a
+frame longer than 1522 bytes is oversize.
+
+The ingress never deasserts ``s_axis_tready_o`` outside reset. The egress
+holds ``m_axis_tvalid_o`` and the beat stable until the MAC takes it. An
+egress frame has the length and bytes of the ingress frame it came from, unless
+it was truncated (see Errors).
+
+The ingress time field (``itime``) is bits [14:6] of ``time_ns_i`` in the
+cycle the frame's first ingress beat is accepted, in units of 64 ns. It wraps
+every 32.768 us.
+
+Queues and storage
+------------------
+
+Each output port p owns a best-effort queue (number p) and a scheduled queue
+(number N + p). A queue is a circular sequence of 32-bit words in F fixed
+banks, striped round-robin: word k of the fixed segment lies in bank
+``queue * F + k mod F`` at row ``k div F`` modulo the bank size. With F = 2 a
+queue holds 1024 words. Every queue counts the words it has reserved in a
+virtual position (vpos) modulo 2\ :sup:`17` in the large build, 2\ :sup:`16`
+in the small build and 2\ :sup:`6` in the formal build.
+
+Every stored frame starts with one header word followed by its data words.
+Data word k (k from 1) holds frame bytes 4(k-1) to 4(k-1)+3, first byte in bits
+[7:0].
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [10:0]
+     - len_bytes
+     - frame length in bytes (0 while the header is open)
+   * - [19:11]
+     - rsv_words
+     - words reserved, header included
+   * - [20]
+     - open
+     - the frame is still being written
+   * - [21]
+     - errored
+     - the frame must leave marked errored
+   * - [22]
+     - mcref
+     - the word is a multicast reference (not used while the ring is off)
+   * - [31:23]
+     - itime
+     - ingress time field
+
+A best-effort frame of L bytes reserves exactly ceil(L/4) + 1 words. A
+scheduled frame reserves ceil(M/4) + 1 words at its first beat, where M is its
+stream's maximum length. Its header is written first with open set and
+rewritten when the frame ends with the final length and errored flag. The
+egress skips the reserved words that a shorter frame leaves unused.
+
+A queue has room for a frame when the frame's reserved words fit between the
+reservation position and the release position of its egress, which is the
+header of the frame the egress is reading (or its read position between
+frames). The release position passes a scheduled frame only after the
+frame's final header has been written, so a header rewrite never lands on a
+newer frame. A frame that does not fit is dropped and counted.
+
+Write path
+^^^^^^^^^^
+
+Each ingress port has two write contexts, one per class, and issues at most
+one bank write a cycle, the scheduled context first. Best-effort frames are
+stored whole in a 1024-word staging RAM per port and are reserved only when
+the port's best-effort context is free, so every reserved frame has an active
+writer. Scheduled frames pass through a 512-word cut-through FIFO and are
+reserved in the cycle after their first beat.
+
+Per bank, a read always wins. Among writes to one bank (always writes of the
+same queue) the write nearest its queue's read position wins, which is the
+oldest reservation. A losing write retries in the next cycle.
+
+The write frontier of a queue is the position of its oldest outstanding write,
+or its reservation position when none is outstanding. Every word before the
+frontier has been written, except the unused reserved words of scheduled
+frames. A scheduled frame stays outstanding until its final header is
+written. The egress never reads at or past the frontier.
+
+Reservation order
+^^^^^^^^^^^^^^^^^
+
+Frames leave a queue in the order they were reserved. Scheduled reservations
+made in one cycle for one queue are placed in ascending ingress port order.
+Best-effort reservations pass through one pipeline that takes one request a
+cycle, round-robin over the ports. Frames from one ingress port to one egress
+port in one class therefore leave in their arrival order. The order of
+best-effort frames from different ingress ports that complete within a few
+cycles of each other is free.
+
+Egress
+------
+
+At every frame boundary the scheduled queue has priority over the best-effort
+queue. A best-effort frame starts only when it has been written completely,
+its port's best-effort gate is open and the guard band of the Gate section
+lets it finish before the gate next closes. A best-effort frame whose wire time
+exceeds the longest best-effort window of the active gate list can never
+start, so the egress drops it from the head of its queue and counts it
+(too_long). A scheduled frame starts only while its scheduled gate is open.
+
+A scheduled frame starts cut-through at a fixed time. If its first ingress beat
+is accepted in cycle c0, its first egress beat is presented
+(``m_axis_tvalid_o`` high) in cycle c0 + 11 when all of the following hold: the
+egress is idle with no earlier frame in either queue being sent, ``EGRESS_EN``
+is set for the port, the scheduled gate is open and the frame's writer has kept
+up with a line-rate ingress. The latency is the same for every frame and every
+arrival phase.
+
+A line-rate ingress delivers one word every 2.048 cycles (32 ns). If by the
+start cycle the writer has delivered fewer words than a line-rate ingress would
+have, the egress refuses the cut-through start and sends the frame once it is
+complete. An egress that is busy when a scheduled frame's start cycle comes
+starts it as soon as it is free, with the same check.
+
+If the egress has no beat for the MAC in the middle of a frame despite the
+start rule (an underrun), it marks the frame's last beat errored and counts the
+underrun. The frame continues with the missing words when they arrive.
+
+Gate
+----
+
+Every egress port has two gates, scheduled and best effort, driven by a cyclic
+gate list. One time base (``mtm_gate_timebase``) serves all ports. Each port's
+``mtm_gate`` holds two gate lists in RAM, one active and one shadow, and
+contains the register window of the port, the list executor, a step resolver,
+the list check and the guard band with its model of the wire.
+
+Gate time
+^^^^^^^^^
+
+The gate time of cycle c, Tg(c), is the time input of cycle c - P with
+P = 64. Every gate output is computed against the gate time, so an event
+programmed for time E is seen at the gate P cycles after the time input reads
+E. The gate time carries the 8-bit fraction of the time input, but every
+comparison with a programmed time uses its nanosecond part only. An event at E
+therefore takes effect in the first cycle whose gate time is at or after E.
+
+The time base keeps the per-cycle advance of the time input, not the time
+itself. The advance of cycle c is the time input of cycle c minus that of cycle
+c - 1, in units of 1/256 ns. An advance from 3584 to 4416 (14.0 ns to 17.25 ns)
+is ordinary, so rate corrections of the time unit pass through as ordinary
+advance. Any other advance, including zero and negative advances, is a step.
+The first time input after reset is a step as well. Steps of the time input
+must be at least 64 cycles apart.
+
+The gate time becomes valid in the 64th cycle after reset ends (cycle c0 + 64,
+where c0 is the first cycle with ``rst_ni`` high). No list can be active
+before then.
+
+Gate lists
+^^^^^^^^^^
+
+A gate list holds 1 to 64 entries, a base time B (ns, 64 bits) and a cycle time
+C (ns, 1000 to 2\ :sup:`30`). Entry i holds a start offset O(i) within the
+cycle and the two gate states (1 is open). The window of entry i runs from O(i)
+up to O(i + 1), and the last window ends at C.
+
+The entry in force at gate time t is entry 0 when t < B. Otherwise it is the
+entry i with O(i) <= (t - B) mod C < O(i + 1). The list's cycles start at
+B + kC for every k >= 0.
+
+A list is accepted only if it meets all of these rules:
+
+* the length is 1 to 64,
+* C is 1000 to 2\ :sup:`30` ns,
+* O(0) is 0 and the offsets increase strictly, the last one below C,
+* every window, the last one included, is at least 1000 ns long.
+
+The minimum window leaves the executor time to fetch the next entry from the
+list RAM. Entries that software has not written since reset hold undefined
+values, so every entry below the length must be written before the commit.
+
+Gate outputs
+^^^^^^^^^^^^
+
+``status_o`` is registered. In cycle c, ``sched_open`` and ``be_open`` give the
+gate states of the entry in force at Tg(c) in the list active at Tg(c). Both
+are 1 while gating is disabled (CONTROL.ENABLE = 0) and while no list is
+active. A change of ENABLE is seen by ``status_o`` from the cycle after the
+response to the write.
+
+A step reaches the gate P cycles after it appears at the time input. The
+per-port resolver uses those cycles to find the list, cycle start and entry in
+force at the new time, so the new state is exact in the cycle the step reaches
+the gate, forward or backward, across any number of events or cycles.
+
+Guard band
+^^^^^^^^^^
+
+The egress asks with ``query_i`` (valid, length L in bytes) in cycle c and sees
+``be_fits`` and ``be_never_fits`` in cycle c + 1. It presents the first beat of
+a frame in cycle c + 2 at the earliest, so the frame is judged against the gate
+time of that cycle. A frame occupies the wire for W(L) = 8 x (8 + L + 12) ns,
+preamble and interframe gap included.
+
+The wire model keeps F, the time at which the wire becomes free. F is 0 after
+reset and changes only in cycles y with a valid gate time:
+
+* in a cycle whose gate time comes from a step and whose previous cycle had a
+  valid gate time, F becomes Tg(y) + max(0, F - Tg(y - 1)), plus W(L) when
+  ``tx_start_i`` is valid,
+* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L).
+
+Frames of both classes count. For a query in cycle c, with t = Tg(c + 2) and F
+taken at the start of cycle c - 1 (frames started up to cycle c - 2),
+``be_fits`` in cycle c + 1 is 1 if and only if all of these hold:
+
+* ``query_i.valid`` is 1,
+* gating is disabled, or else all of the following,
+* the best-effort gate is open at t,
+* no step reaches the gate in cycles c - 1 to c + 2,
+* max(t, F) + W(L) <= X, where X is the next close after t (below).
+
+The next close X is the start of the first entry with a closed best-effort gate
+after the entry in force at t, walking the active list cyclically. A close that
+lies 65,535 ns or more after the end of the entry in force counts as no close,
+and so does a list without any closed entry. Without an active list there is no
+close. While a shadow list waits for its handover at time H, and the commit's
+response came in cycle r with c >= r + 2, the waiting list is counted:
+
+* if the active list closes before H, X is that close,
+* otherwise, if the new list's entry 0 has its best-effort gate closed, X = H,
+  even when the active list also closes at H,
+* otherwise X is the first close of the new list after H, under the same
+  65,535 ns rule measured from the end of its entry 0.
+
+``be_never_fits`` in cycle c + 1 is 1 when the query is valid, gating is
+enabled, a list is active at t and W(L) exceeds that list's longest
+best-effort window. The longest window is the longest run of consecutive open
+entries, wrapping from the last entry to entry 0, saturated at 65,535 ns (a
+list without a closed entry has 65,535 ns). It is computed when the list is
+committed and can be read in ACT_WINDOW.
+
+Shadow lists and handover
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Software writes the shadow list (entries, BASE, CYCLE, LENGTH) and then writes
+CONTROL with COMMIT set. The response to the commit waits for the list check,
+which reads every entry twice, and comes 2n + 5 cycles after the request is
+presented for a list of length n. A list refused for its length or cycle time
+answers after 3 cycles. Both may be delayed further, because a commit
+completes only in a cycle r whose time input had no step in cycles r - 66 to
+r - 2.
+
+The commit is refused if the list breaks a rule above or if B is not later than
+the time input of cycle r - 2. A refused list leaves the state as it was and
+sets STATUS.REFUSED with its causes. An accepted list is pending from cycle r,
+with handover time H = B. The handover happens in the first cycle h >= r whose
+gate time is at or after H. From cycle h the new list is active, entry 0
+starting at H, and the former active list is the shadow. Because B is later than
+the time input of cycle r - 2, h is at least r + 63.
+
+While a list is pending, every access to the shadow list (ENTRY reads and
+writes, BASE, CYCLE and LENGTH writes, and CONTROL writes with COMMIT set)
+returns PSLVERR and changes nothing. CONTROL writes without COMMIT and all other
+reads are served as usual.
+
+Steps meet the handover by the same rule. A forward step from before H to H or
+later performs the handover in the cycle the step reaches the gate, with the
+new list resolved at the new time. A backward step before the handover keeps
+the old list active and the handover pending. Once the handover has happened,
+a backward step to before H keeps the new list, with its entry 0 in force
+until its base time.
+
+Register window
+^^^^^^^^^^^^^^^
+
+Port p owns the byte addresses 0x8000 + 0x400p to 0x83FF + 0x400p. The table
+gives offsets within that window. A request presented on ``cfg_req_i`` in cycle
+x is answered in cycle x + 1, an ENTRY read in cycle x + 2, and a commit as
+above. A write takes effect in the cycle before its response. Between two
+requests ``cfg_req_i.valid`` must be low for at least one cycle. With
+``mtm_regs`` in front, PREADY rises one cycle after ``cfg_rsp_o.ready``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000 + 4i
+     - ENTRY[i], i = 0 to 63
+     - RW
+     - undefined
+     - shadow list entry: [29:0] offset in ns, [30] scheduled open, [31]
+       best effort open
+   * - 0x100
+     - BASE_LO
+     - RW
+     - 0
+     - shadow list base time, bits [31:0]
+   * - 0x104
+     - BASE_HI
+     - RW
+     - 0
+     - shadow list base time, bits [63:32]
+   * - 0x108
+     - CYCLE
+     - RW
+     - 0
+     - [30:0] shadow list cycle time in ns
+   * - 0x10C
+     - LENGTH
+     - RW
+     - 0
+     - [6:0] shadow list length
+   * - 0x110
+     - CONTROL
+     - RW
+     - 0
+     - [0] ENABLE, [1] COMMIT (write 1 to commit the shadow list, reads 0)
+   * - 0x114
+     - STATUS
+     - RO
+     - 0
+     - [0] ACTIVE, [1] ACTIVE_LIST, [2] PENDING, [3] REFUSED, [4] BASE_PAST,
+       [5] SHORT_ENTRY, [6] BAD_ORDER, [7] BAD_CYCLE, [8] BAD_LENGTH
+   * - 0x118
+     - ACT_BASE_LO
+     - RO
+     - 0
+     - active list base time, bits [31:0]
+   * - 0x11C
+     - ACT_BASE_HI
+     - RO
+     - 0
+     - active list base time, bits [63:32]
+   * - 0x120
+     - ACT_CYCLE
+     - RO
+     - 0
+     - [30:0] active list cycle time
+   * - 0x124
+     - ACT_LENGTH
+     - RO
+     - 0
+     - [6:0] active list length
+   * - 0x128
+     - ACT_WINDOW
+     - RO
+     - 0
+     - [15:0] longest best-effort window of the active list in ns
+
+Bits outside the listed fields are ignored on write and read as 0. Any other
+offset, and a write to a read-only register, returns PSLVERR. A read returns
+the state of the cycle before its response, and STATUS shows the lists as they
+stand at the gate time of that cycle. ACTIVE_LIST names which of
+the two list buffers is active. The REFUSED flag and its causes describe the
+most recent commit and are cleared by the next accepted one. BAD_LENGTH and
+BAD_CYCLE are checked first, and when either is set the entry rules are not
+checked. BASE_PAST is checked for every commit. The ACT registers read 0 until
+the first handover. A CONTROL write sets ENABLE whether COMMIT is set or not,
+unless it returns PSLVERR.
+
+Same-cycle outcomes at the gate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Events that meet
+     - Outcome
+   * - shadow list write taking effect in the handover cycle h
+     - accepted, and written into the new shadow (the former active list)
+   * - shadow list write taking effect in cycle h - 1
+     - PSLVERR, no change
+   * - commit while a step is between the time input and the gate
+     - the response waits until no step is in flight
+   * - step whose new time is at or after H
+     - handover in the cycle the step reaches the gate
+   * - time input passes H, then a backward step to before H within 64 cycles
+     - the handover happens when the gate time reaches H, and the new list
+       stays active after the step
+   * - active list event at exactly H
+     - the new list's entry 0 is in force at H
+   * - ``tx_start_i`` in a step cycle
+     - the frame starts at the end of the busy time carried across the step
+   * - query whose judged cycle lies near a step
+     - ``be_fits`` is 0 in cycles s - 1 to s + 2 for a step reaching the gate
+       in cycle s
+
+Gate reset
+^^^^^^^^^^
+
+While ``rst_ni`` is low, ``cfg_rsp_o.ready`` is 0 and ``status_o`` shows both
+gates open with ``be_fits`` and ``be_never_fits`` at 0. Reset clears every
+register of the table except the list entries, disables gating and leaves no
+list active or pending. The list RAMs keep their contents.
+
+Errors
+------
+
+Every dropped frame is counted once, in the first matching row of this table.
+The counters are per ingress port unless marked egress.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+     - Counter
+   * - beats after reset, up to and including the first tlast
+     - discarded
+     - reset_discard
+   * - ``INGRESS_EN`` clear at the first beat
+     - frame discarded
+     - (none)
+   * - no destination bit, or a scheduled frame with more than one
+     - frame dropped
+     - bad_dest
+   * - scheduled frame whose stream entry is not enabled
+     - frame dropped
+     - bad_stream
+   * - best-effort frame with bad tkeep, runt, oversize or FCS error
+     - frame dropped (first of these in that order)
+     - bad_tkeep, runt, oversize, fcs_error
+   * - best-effort frame that does not fit in the staging RAM
+     - frame dropped, the ingress never stalls
+     - staging_full
+   * - scheduled queue without room at reservation
+     - frame dropped
+     - sched_full
+   * - best-effort queue without room at reservation
+     - frame dropped
+     - be_full
+   * - best-effort frame with more than one destination while the ring is off
+     - frame dropped
+     - ring_drop
+   * - scheduled frame longer than its reservation, or whose cut-through FIFO fills
+     - truncated to the words that fit, last beat errored
+     - truncated
+   * - scheduled frame with bad tkeep, runt or FCS error
+     - forwarded, last beat errored
+     - bad_tkeep, runt, fcs_error
+   * - errored scheduled frame already on the wire
+     - last beat errored
+     - ct_errored (egress)
+   * - errored scheduled frame not yet started
+     - skipped
+     - ct_skipped (egress)
+   * - best-effort frame longer than the longest best-effort window
+     - dropped at the head of its queue
+     - too_long (egress)
+   * - egress underrun despite the start rule
+     - last beat errored
+     - underrun (egress)
+   * - APB access to an unmapped or read-only address, or a refused value
+     - PSLVERR, no state change
+     - (none)
+
+Reset
+-----
+
+The block has one clock domain, so ``rst_ni`` resets all of it. ``rst_ni``
+asserts asynchronously and is released through a two-stage synchronizer. While
+the synchronized reset is asserted every ``s_axis_tready_o``,
+``m_axis_tvalid_o`` and ``pready_o`` is low and all control state is cleared.
+If ``rst_ni`` is high at two consecutive rising edges of ``clk_i``, the cycle
+after the second edge is the first cycle out of reset, and it accepts transfers
+on every port.
+
+The SRAM contents are not cleared by reset and are never read before being
+written. Configuration registers return to their reset values.
+
+An egress frame cut by reset ends without ``tlast``. The MAC must abort such a
+frame (send it with a bad FCS or drop it). Because the MAC may be in the middle
+of a frame when reset ends, each ingress discards beats up to and including the
+first ``tlast`` after reset and counts the discard once.
+
+Registers
+---------
+
+The registers are reached over APB4 at 32-bit aligned byte addresses. A write
+must set all four ``pstrb_i`` bits, or it returns PSLVERR and changes nothing.
+Local registers complete without wait states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x4D544D01
+     - block identifier
+   * - 0x0004
+     - BUILD
+     - RO
+     - build
+     - [7:0] ports, [15:8] log2 of banks, [23:16] fixed banks per queue
+   * - 0x0008
+     - INGRESS_EN
+     - RW
+     - all ones
+     - [N-1:0] ingress port enables
+   * - 0x000C
+     - EGRESS_EN
+     - RW
+     - all ones
+     - [N-1:0] egress port enables
+   * - 0x0100 + 4s
+     - STREAM[s], s = 0 to 63
+     - RW
+     - 0
+     - [10:0] maximum length in bytes, [31] enable
+   * - 0x1000 + 0x80p + 4i
+     - ingress counter i of port p
+     - RW
+     - 0
+     - 32-bit count
+   * - 0x1040 + 0x80p + 4i
+     - egress counter i of port p
+     - RW
+     - 0
+     - 32-bit count
+
+A STREAM write with the enable bit set and a maximum length outside 64 to 1522
+returns PSLVERR. A disabled stream may hold any length.
+
+.. list-table:: Counter index
+   :header-rows: 1
+
+   * - i
+     - Ingress counter
+     - Egress counter
+   * - 0
+     - reset_discard
+     - too_long
+   * - 1
+     - truncated
+     - underrun
+   * - 2
+     - ring_drop
+     - ct_skipped
+   * - 3
+     - pool_full
+     - ct_errored
+   * - 4
+     - be_full
+     - frame_out
+   * - 5
+     - sched_full
+     -
+   * - 6
+     - bad_stream
+     -
+   * - 7
+     - bad_dest
+     -
+   * - 8
+     - bad_tkeep
+     -
+   * - 9
+     - oversize
+     -
+   * - 10
+     - runt
+     -
+   * - 11
+     - fcs_error
+     -
+   * - 12
+     - staging_full
+     -
+   * - 13
+     - frame_in
+     -
+
+frame_in counts frames accepted by a reservation and frame_out counts frames
+sent with ``tlast``. Counters are 32 bits wide and saturate. Any write to a
+counter clears it. When a clear and an increment meet in one cycle the counter
+becomes 0 and that event is not counted.
+
+Same-cycle outcomes
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - egress read and ingress write on one bank
+     - the read wins, the write retries
+   * - two writes on one bank
+     - the older reservation wins
+   * - scheduled reservations for one queue in one cycle
+     - placed in ascending ingress port order
+   * - best-effort reservation requests in one cycle
+     - taken one a cycle, round-robin, order free
+   * - counter clear and increment
+     - the counter becomes 0
