@@ -129,3 +129,96 @@ Findings on the first plan
      - The ring holds N banks by default, and N/2 remains a setting with its
        limit stated.
      - Not built yet (multicast ring).
+
+Findings on the changed plan
+----------------------------
+
+The second review covered the changes made while the units were designed: the
+larger cut-through FIFO, the release position, the cut-through start rule, the
+egress start of best effort, and the gate's guard band and shadow lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - Four ports send 1000-byte scheduled frames to one output at once. The
+       youngest writer falls about 225 words behind, so its header rewrite
+       lands about 300 cycles after its last beat, and the port's next
+       scheduled frame, one gap later, was dropped because a port has one
+       scheduled write context.
+     - high
+     - The next frame waits in the 512-word cut-through FIFO and is reserved
+       in the cycle after the previous frame's header rewrite.
+     - Ingress unit test (waiting frame), top-level test
+       ``review_converge``.
+   * - 14
+     - A scheduled frame read into the egress FIFO while its gate is closed
+       holds best effort back for the whole closed time, so the port's
+       best-effort queue fills.
+     - high
+     - The egress reads a scheduled frame only while its gate is open. A frame
+       pre-read for a cut-through start whose gate is closed at the start
+       decision is put back and read again when the gate opens.
+     - Egress unit test (put-back case), top-level test ``latency_gated``.
+   * - 15
+     - A best-effort frame whose wire time is within one cycle's advance of
+       the longest window may never fit, because the gate time moves in steps
+       of about 15.6 ns, and is never dropped either. The port hangs.
+     - high
+     - A frame is dropped as too long when its wire time exceeds the longest
+       window less 18 ns.
+     - Gate unit test, top-level test ``gate_too_long``.
+   * - 16
+     - A list committed with its base 1 ns after the time input closes best
+       effort at the handover, while a long frame judged against the active
+       list alone is still on the wire.
+     - high
+     - A commit is refused unless its base is at least 25,000 ns after the
+       time input, two maximum wire times plus margin.
+     - Gate unit test.
+   * - 17
+     - Steps exactly 64 cycles apart, which the step rule allows, keep a
+       commit waiting for a cycle without a step in flight, so APB hangs.
+     - high
+     - The commit no longer waits for steps in flight.
+     - Gate unit test.
+   * - 18
+     - A list committed far in the future blocks the shadow list until its
+       handover.
+     - medium
+     - CONTROL gains a CANCEL bit that withdraws a pending list.
+     - Gate unit test.
+   * - 19
+     - A best-effort frame queried in the two cycles after the previous
+       frame's start is judged without that frame on the wire and can overlap
+       a close.
+     - medium
+     - The egress makes no best-effort query in the two cycles after a frame
+       start, and a cut-through frame reports its reserved length.
+     - Egress unit test.
+   * - 20
+     - Sixteen staging descriptors cover fewer minimum-size frames than the
+       longest copy-out stall, so staging drops frames with half of its RAM
+       free.
+     - medium
+     - Staging keeps 64 descriptors in a one-port 64 x 64 RAM.
+     - Ingress unit test (64 minimum frames with the copy-out stalled).
+   * - 21
+     - An underrun defined as "no beat when the MAC asks" counts every
+       cut-through frame sent to a MAC that pulls faster than line rate.
+     - medium
+     - Underrun is defined at the port: beat k of a frame is due 2.048 k
+       cycles after its first beat.
+     - Egress unit test, top-level tests with a line-rate MAC.
+   * - 22
+     - A frame on the wire when a step reaches the gate can end inside a
+       window that the step made closed.
+     - medium
+     - Overlap is judged in the timeline in force when the frame started.
+     - Gate section of the specification, ``gate_schedule``.
