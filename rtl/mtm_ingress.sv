@@ -29,7 +29,7 @@ module mtm_ingress
 
   localparam int unsigned CtFifoWords = 512;
   localparam int unsigned CtHeadWords = 3;
-  localparam int unsigned DescDepth = 16;
+  localparam int unsigned DescDepth = 64;
   localparam int unsigned EvtW = $bits(ing_evt_t);
   localparam int unsigned EvtSources = 3;
   localparam int unsigned PendW = 2;
@@ -69,6 +69,22 @@ module mtm_ingress
     logic fcs_error;
   } sched_cause_t;
 
+  // first-beat record of a scheduled frame
+  typedef struct packed {
+    port_t  dest;
+    rsv_t   words;
+    itime_t itime;
+  } sched_first_t;
+
+  // end record of a scheduled frame, filled at its final stored beat
+  typedef struct packed {
+    logic         closed;
+    rsv_t         count;
+    len_t         len;
+    logic         errored;
+    sched_cause_t cause;
+  } sched_end_t;
+
   typedef logic [PendW-1:0] pend_t;
 
   // input stage
@@ -89,6 +105,7 @@ module mtm_ingress
   stream_cfg_t stream_cfg;
   port_t dest_port;
   rsv_t sched_words;
+  sched_first_t first_new;
   ing_evt_t rx_evt;
 
   // per-beat byte accounting
@@ -97,20 +114,32 @@ module mtm_ingress
   len_t beat_bytes;
 
   // scheduled reservation
-  sched_rsv_req_t sched_rsv_req_q;
+  sched_rsv_req_t sched_rsv_req;
   logic sched_rsp_due_q;
   logic sched_cancel;
   logic sched_accepted;
-  itime_t sched_itime_q;
-  rsv_t sched_rsv_words_q;
-  rsv_t sched_limit_q;
+  logic sched_release;
+  logic sched_start;
+  logic sched_wait;
+  logic sched_promote;
+
+  // active and waiting frames
+  sched_first_t active_first_q;
+  sched_end_t active_end_q;
+  sched_end_t active_end_d;
+  logic wait_valid_q;
+  sched_first_t wait_first_q;
+  sched_end_t wait_end_q;
+  sched_end_t wait_end_d;
 
   // scheduled frame receive
   logic sched_beat;
-  logic sched_open_q;
-  logic sched_closed_q;
-  rsv_t sched_words_q;
-  logic sched_bad_keep_q;
+  logic rx_open_q;
+  rsv_t rx_count_q;
+  logic rx_bad_keep_q;
+  rsv_t rx_limit_q;
+  logic rx_kill;
+  logic rx_done;
   rsv_t sched_index;
   rsv_t sched_count;
   logic sched_final;
@@ -119,9 +148,8 @@ module mtm_ingress
   logic sched_runt;
   logic sched_fcs;
   len_t sched_len;
-  header_t sched_final_hdr_q;
-  sched_cause_t sched_cause_q;
   sched_cause_t sched_cause;
+  sched_end_t rx_end;
 
   // scheduled write context
   sched_state_e sched_state_q;
@@ -135,6 +163,7 @@ module mtm_ingress
   logic sched_free;
   logic load_last;
   header_t open_hdr;
+  header_t final_hdr;
   ing_evt_t sched_evt;
 
   // cut-through fifo
@@ -178,12 +207,13 @@ module mtm_ingress
   assign bad_dest = no_dest || (is_sched && multi_dest);
   assign bad_stream = is_sched && !stream_cfg.enable;
 
-  // A scheduled frame is refused while the previous one still owns the write context, because
-  // the reserve holds one scheduled context per port.
-  assign sched_busy = (sched_state_q != SchedIdle) && !sched_cancel;
+  // The reserve holds one scheduled context per port, so a frame that finds the context busy
+  // waits in the cut-through fifo. Only one frame can wait, a third one is refused.
+  assign sched_busy = wait_valid_q && !sched_release;
   assign accept = first && enable_i && !bad_dest && !(is_sched && (bad_stream || sched_busy));
   assign accept_sched = accept && is_sched;
   assign sched_words = words_of(stream_cfg.max_len);
+  assign first_new = '{dest: dest_port, words: sched_words, itime: itime_i};
 
   always_comb begin
     dest_port = '0;
@@ -236,22 +266,13 @@ module mtm_ingress
     if (!rst_ni) begin
       rx_state_q <= RxDiscard;
       in_q <= '0;
-      sched_rsv_req_q <= '0;
-      sched_rsp_due_q <= 1'b0;
-      sched_itime_q <= '0;
-      sched_rsv_words_q <= '0;
-      sched_limit_q <= '0;
+      rx_limit_q <= '0;
     end else begin
       rx_state_q <= rx_state_d;
       in_q <= in_d;
-      sched_rsv_req_q <= '0;
       if (accept_sched) begin
-        sched_rsv_req_q <= '{valid: 1'b1, dest: dest_port, words: sched_words};
-        sched_itime_q <= itime_i;
-        sched_rsv_words_q <= sched_words;
-        sched_limit_q <= sched_words - rsv_t'(1);
+        rx_limit_q <= sched_words - rsv_t'(1);
       end
-      sched_rsp_due_q <= sched_rsv_req_q.valid;
     end
   end
 
@@ -274,20 +295,59 @@ module mtm_ingress
     end
   end
 
-  // scheduled response
+  // scheduled response and context handover
   assign sched_cancel = sched_rsp_due_q && sched_rsv_rsp_i.valid && !sched_rsv_rsp_i.ok;
   assign sched_accepted = sched_rsp_due_q && sched_rsv_rsp_i.valid && sched_rsv_rsp_i.ok;
+  assign sched_release = sched_cancel || (sched_take && sched_req_q.rewrite);
+  assign sched_start = accept_sched && !wait_valid_q &&
+      ((sched_state_q == SchedIdle) || sched_release);
+  assign sched_wait = accept_sched && !sched_start;
+  assign sched_promote = wait_valid_q && sched_release;
+
+  // the request is made in the one cycle the context spends in SchedReserve
+  assign sched_rsv_req = '{
+          valid: sched_state_q == SchedReserve,
+          dest: active_first_q.dest,
+          words: active_first_q.words
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_rsp_due_q <= 1'b0;
+      active_first_q <= '0;
+      wait_valid_q <= 1'b0;
+      wait_first_q <= '0;
+    end else begin
+      if (sched_start) begin
+        active_first_q <= first_new;
+      end else if (sched_promote) begin
+        active_first_q <= wait_first_q;
+      end
+      sched_rsp_due_q <= sched_rsv_req.valid;
+
+      if (sched_wait) begin
+        wait_valid_q <= 1'b1;
+        wait_first_q <= first_new;
+      end else if (sched_promote) begin
+        wait_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // scheduled receive
-  assign sched_beat = in_q.valid && in_q.sched && (in_q.first || sched_open_q) && !sched_cancel;
-  assign sched_index = in_q.first ? '0 : sched_words_q;
+  // A refused frame stops storing its remaining beats. When another frame waits, the refused
+  // frame has already ended and the beat in the input register belongs to the waiting frame.
+  assign rx_kill = sched_cancel && !wait_valid_q;
+  assign sched_beat = in_q.valid && in_q.sched && (in_q.first || rx_open_q) && !rx_kill;
+  assign sched_index = in_q.first ? '0 : rx_count_q;
   assign sched_count = sched_index + rsv_t'(1);
-  assign sched_trunc = !in_q.last && ((sched_count == sched_limit_q) || fifo_almost_full);
+  assign sched_trunc = !in_q.last && ((sched_count == rx_limit_q) || fifo_almost_full);
   assign sched_final = in_q.last || sched_trunc;
   assign sched_len = len_t'(sched_index) * len_t'(WordBytes) + beat_bytes;
-  assign sched_bad_keep = (!in_q.first && sched_bad_keep_q) || beat_bad_keep;
+  assign sched_bad_keep = (!in_q.first && rx_bad_keep_q) || beat_bad_keep;
   assign sched_runt = !sched_trunc && (sched_len < len_t'(MinFrameBytes));
   assign sched_fcs = in_q.last && in_q.fcs_error;
+  assign rx_done = sched_beat && sched_final;
 
   assign sched_cause = '{
           truncated: sched_trunc,
@@ -296,32 +356,56 @@ module mtm_ingress
           fcs_error: !sched_trunc && !sched_runt && !sched_bad_keep && sched_fcs
       };
 
+  assign rx_end = '{
+          closed: 1'b1,
+          count: sched_count,
+          len: sched_len,
+          errored: sched_trunc || sched_runt || sched_bad_keep || sched_fcs,
+          cause: sched_cause
+      };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sched_open_q <= 1'b0;
-      sched_closed_q <= 1'b0;
-      sched_words_q <= '0;
-      sched_bad_keep_q <= 1'b0;
-      sched_final_hdr_q <= '0;
-      sched_cause_q <= '0;
-    end else if (sched_cancel) begin
-      sched_open_q <= 1'b0;
+      rx_open_q <= 1'b0;
+      rx_count_q <= '0;
+      rx_bad_keep_q <= 1'b0;
     end else if (sched_beat) begin
-      sched_open_q <= !sched_final;
-      sched_closed_q <= sched_final;
-      sched_words_q <= sched_count;
-      sched_bad_keep_q <= sched_bad_keep;
-      if (sched_final) begin
-        sched_final_hdr_q <= '{
-            itime: sched_itime_q,
-            mcref: 1'b0,
-            errored: sched_trunc || sched_runt || sched_bad_keep || sched_fcs,
-            open: 1'b0,
-            rsv_words: sched_rsv_words_q,
-            len_bytes: sched_len
-        };
-        sched_cause_q <= sched_cause;
-      end
+      rx_open_q <= !sched_final;
+      rx_count_q <= sched_count;
+      rx_bad_keep_q <= sched_bad_keep;
+    end else if (rx_kill) begin
+      rx_open_q <= 1'b0;
+    end
+  end
+
+  // frame end records
+  // The received frame is the waiting one unless it is handed the context in this cycle.
+  always_comb begin
+    active_end_d = active_end_q;
+    wait_end_d   = wait_end_q;
+    if (sched_start) begin
+      active_end_d = '0;
+    end
+    if (sched_promote) begin
+      active_end_d = wait_end_q;
+    end
+    if (sched_wait) begin
+      wait_end_d = '0;
+    end
+    if (rx_done && wait_valid_q && !sched_promote) begin
+      wait_end_d = rx_end;
+    end else if (rx_done) begin
+      active_end_d = rx_end;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_end_q <= '0;
+      wait_end_q   <= '0;
+    end else begin
+      active_end_q <= active_end_d;
+      wait_end_q   <= wait_end_d;
     end
   end
 
@@ -350,15 +434,24 @@ module mtm_ingress
   // A word taken straight from the input register is final exactly when the receive side says
   // so in the same cycle, otherwise the registered frame end decides.
   assign load_last = fifo_head_bypass ? sched_final :
-      (sched_closed_q && (sched_next_index + rsv_t'(1) == sched_words_q));
+      (active_end_q.closed && (sched_next_index + rsv_t'(1) == active_end_q.count));
 
   assign open_hdr = '{
-          itime: sched_itime_q,
+          itime: active_first_q.itime,
           mcref: 1'b0,
           errored: 1'b0,
           open: 1'b1,
-          rsv_words: sched_rsv_words_q,
+          rsv_words: active_first_q.words,
           len_bytes: '0
+      };
+
+  assign final_hdr = '{
+          itime: active_first_q.itime,
+          mcref: 1'b0,
+          errored: active_end_q.errored,
+          open: 1'b0,
+          rsv_words: active_first_q.words,
+          len_bytes: active_end_q.len
       };
 
   always_comb begin
@@ -417,12 +510,12 @@ module mtm_ingress
               cls: ClassScheduled,
               last: 1'b0,
               rewrite: 1'b1,
-              data: sched_final_hdr_q
+              data: final_hdr
           };
-          sched_evt.truncated = sched_cause_q.truncated;
-          sched_evt.runt = sched_cause_q.runt;
-          sched_evt.bad_tkeep = sched_cause_q.bad_tkeep;
-          sched_evt.fcs_error = sched_cause_q.fcs_error;
+          sched_evt.truncated = active_end_q.cause.truncated;
+          sched_evt.runt = active_end_q.cause.runt;
+          sched_evt.bad_tkeep = active_end_q.cause.bad_tkeep;
+          sched_evt.fcs_error = active_end_q.cause.fcs_error;
           sched_state_d = SchedRewrite;
         end else if (sched_free && fifo_head_valid) begin
           fifo_pop = 1'b1;
@@ -446,7 +539,7 @@ module mtm_ingress
       default: sched_state_d = SchedIdle;
     endcase
 
-    if (accept_sched) begin
+    if (sched_start || sched_promote) begin
       sched_state_d = SchedReserve;
     end
   end
@@ -524,15 +617,20 @@ module mtm_ingress
   end
 
   assign evt_o = evt_q;
-  assign sched_rsv_req_o = sched_rsv_req_q;
+  assign sched_rsv_req_o = sched_rsv_req;
 
   // ingress handshake
   `MTM_ASSERT_KNOWN(InputValidKnown, s_tvalid_i)
   `MTM_ASSERT_KNOWN(InputBeatKnown, s_tvalid_i ? {s_tlast_i, s_tkeep_i, s_tuser_i} : '0)
 
   // scheduled reservation
-  `MTM_ASSERT(SchedReqOneCycle, sched_rsv_req_q.valid |=> !sched_rsv_req_q.valid)
-  `MTM_ASSERT(SchedReqAfterFirstBeat, accept_sched |=> sched_rsv_req_q.valid)
+  `MTM_ASSERT(SchedReqOneCycle, sched_rsv_req.valid |=> !sched_rsv_req.valid)
+  `MTM_ASSERT(SchedReqAfterFirstBeat, sched_start |=> sched_rsv_req.valid)
+  `MTM_ASSERT(SchedReqAfterRelease, sched_promote |=> sched_rsv_req.valid)
+  `MTM_ASSERT(SchedWaitBehindContext, wait_valid_q |-> (sched_state_q != SchedIdle))
+  `MTM_ASSERT(SchedWaitOnlyOne, sched_wait |-> (!wait_valid_q || sched_promote))
+  `MTM_ASSERT(SchedStartAfterEnd, sched_start |-> !rx_done)
+  `MTM_ASSERT(SchedKillOnlyActive, rx_kill |-> !(in_q.valid && in_q.sched && in_q.first))
   `MTM_ASSERT(SchedRspOnTime, sched_rsv_rsp_i.valid == sched_rsp_due_q)
   `MTM_ASSERT(SchedHeaderAtRsp, sched_rsp_due_q |-> (sched_state_q == SchedHeader))
   `MTM_ASSERT(SchedNoGrantRefused, sched_cancel |-> !wr_gnt_i)
@@ -547,12 +645,15 @@ module mtm_ingress
   `MTM_ASSERT(SchedWriteStable, sched_hold |=> $stable(sched_req_q))
   `MTM_ASSERT(WriteStableOrPreempted, slot_hold |=> $stable(wr_req_o) || sched_req_q.valid)
   `MTM_ASSERT(SchedDataOrdered, fifo_pop |-> (sched_state_q inside {SchedHeader, SchedData}))
-  `MTM_ASSERT(SchedLastWithinReservation, data_take |-> (sched_sent_q < sched_rsv_words_q))
+  `MTM_ASSERT(SchedLastWithinReservation, data_take |-> (sched_sent_q < active_first_q.words))
 
   // events
   `MTM_ASSERT(EventBacklogBound, !evt_backlog_full)
   `MTM_COVER(BestEffortPreempted, be_req.valid && sched_req_q.valid)
   `MTM_COVER(SchedTruncated, sched_beat && sched_trunc)
   `MTM_COVER(SchedBusyDrop, rx_evt.sched_full)
+  `MTM_COVER(SchedWaiting, sched_wait)
+  `MTM_COVER(SchedCancelKeepsNext, sched_cancel && wait_valid_q)
+  `MTM_COVER(SchedWaitEndsWhileWaiting, rx_done && wait_valid_q && !sched_promote)
 
 endmodule

@@ -83,6 +83,12 @@ module mtm_ingress_ctfifo
       head_d[kept] = append_data;
     end
     head_count_d = kept + head_count_t'(append);
+
+    // A word pushed with the flush is the first word of the next frame, so it is kept.
+    if (flush_i) begin
+      head_d[0] = push_data_i;
+      head_count_d = head_count_t'(push_i);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -97,7 +103,7 @@ module mtm_ingress_ctfifo
       rd_addr_q <= '0;
       ram_count_q <= '0;
       inflight_q <= 1'b0;
-      head_count_q <= '0;
+      head_count_q <= head_count_d;
     end else begin
       wr_addr_q <= wr_addr_q + addr_t'(ram_wr);
       rd_addr_q <= rd_addr_q + addr_t'(ram_rd);
@@ -128,9 +134,11 @@ module mtm_ingress_ctfifo
   // fifo checks
   `MTM_ASSERT(CtFifoNoOverflow, ram_wr |-> (ram_count_q < count_t'(Depth)))
   `MTM_ASSERT(CtFifoNoUnderflow, pop_i |-> head_valid_o)
+  `MTM_ASSERT(CtFifoNoPopAtFlush, flush_i |-> !pop_i)
   `MTM_ASSERT(CtFifoHeadRoom, inflight_q |-> (kept < head_count_t'(HeadDepth)))
   `MTM_ASSERT_KNOWN(CtFifoHeadKnown, head_valid_o ? head_data_o : '0)
   `MTM_COVER(CtFifoBypass, bypass)
   `MTM_COVER(CtFifoRamUsed, ram_wr)
+  `MTM_COVER(CtFifoFlushKeepsPush, flush_i && push_i)
 
 endmodule

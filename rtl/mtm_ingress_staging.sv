@@ -3,7 +3,7 @@
 module mtm_ingress_staging
   import mtm_pkg::*;
 #(
-    parameter int unsigned DescDepth = 16,
+    parameter int unsigned DescDepth = 64,
     parameter int unsigned BufDepth  = 3
 ) (
     input  logic        clk_i,
@@ -31,19 +31,23 @@ module mtm_ingress_staging
   localparam int unsigned AddrW = $clog2(StagingWords);
   localparam int unsigned PtrW = AddrW + 1;
   localparam int unsigned MaxDataWords = MaxFrameWords - 1;
-  localparam int unsigned DescW = $clog2(DescDepth);
+  localparam int unsigned DescIdxW = $clog2(DescDepth);
+  localparam int unsigned DescRamWidth = 64;
   localparam int unsigned BufW = $clog2(BufDepth + 1);
 
   typedef logic [PtrW-1:0] ptr_t;
-  typedef logic [DescW-1:0] desc_idx_t;
-  typedef logic [DescW:0] desc_count_t;
+  typedef logic [DescIdxW-1:0] desc_idx_t;
+  typedef logic [DescIdxW:0] desc_count_t;
   typedef logic [BufW-1:0] buf_count_t;
+  typedef logic [DescRamWidth-1:0] desc_word_t;
 
   typedef struct packed {
     len_t     len;
     portmap_t dest;
     itime_t   itime;
   } desc_t;
+
+  localparam int unsigned DescBits = $bits(desc_t);
 
   typedef enum logic [1:0] {
     CopyIdle,
@@ -78,14 +82,16 @@ module mtm_ingress_staging
   logic frame_good;
 
   // descriptors
-  desc_t [DescDepth-1:0] desc_q;
   desc_idx_t desc_wr_q;
   desc_idx_t desc_rd_q;
   desc_count_t desc_count_q;
+  logic desc_head_valid_q;
   desc_t desc_new;
   desc_t desc_head;
   logic desc_push;
   logic desc_pop;
+  logic desc_fetch;
+  desc_word_t desc_rdata;
 
   // copy-out
   copy_state_e state_q;
@@ -126,6 +132,9 @@ module mtm_ingress_staging
   // multicast acceptance is not used until the ring lands
   logic unused_accepted;
   assign unused_accepted = ^be_rsv_rsp_i.accepted;
+
+  logic unused_desc_pad;
+  assign unused_desc_pad = ^desc_rdata[DescRamWidth-1:DescBits];
 
   // frame checks
   assign index = beat_first_i ? '0 : words_q;
@@ -183,25 +192,37 @@ module mtm_ingress_staging
   end
 
   // descriptor fifo
-  assign desc_head = desc_q[desc_rd_q];
+  // The oldest descriptor is read into the RAM output and stays there until the reservation
+  // response, because no other read is made while it is held. A write at tlast wins the port
+  // and a fetch that loses retries in the next cycle.
+  assign desc_fetch = !desc_head_valid_q && (desc_count_q != '0) && !desc_push;
+  assign desc_head  = desc_t'(desc_rdata[DescBits-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       desc_wr_q <= '0;
       desc_rd_q <= '0;
       desc_count_q <= '0;
+      desc_head_valid_q <= 1'b0;
     end else begin
       desc_wr_q <= desc_wr_q + desc_idx_t'(desc_push);
       desc_rd_q <= desc_rd_q + desc_idx_t'(desc_pop);
       desc_count_q <= desc_count_q + desc_count_t'(desc_push) - desc_count_t'(desc_pop);
+      desc_head_valid_q <= desc_fetch || (desc_head_valid_q && !desc_pop);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (desc_push) begin
-      desc_q[desc_wr_q] <= desc_new;
-    end
-  end
+  mtm_sram_sp #(
+      .Depth(DescDepth),
+      .Width(DescRamWidth)
+  ) u_desc_ram (
+      .clk_i  (clk_i),
+      .req_i  (desc_push || desc_fetch),
+      .we_i   (desc_push),
+      .addr_i (desc_push ? desc_wr_q : desc_rd_q),
+      .wdata_i(desc_word_t'(desc_new)),
+      .rdata_o(desc_rdata)
+  );
 
   // copy-out control
   assign head_words = words_of(desc_head.len) - rsv_t'(1);
@@ -231,7 +252,7 @@ module mtm_ingress_staging
 
     unique case (state_q)
       CopyIdle: begin
-        if (desc_count_q != '0) begin
+        if (desc_head_valid_q) begin
           rsv_req_d = '{valid: 1'b1, dest: desc_head.dest, words: words_of(desc_head.len)};
           reads_left_d = head_words;
           frame_end_d = rd_ptr_q + ptr_t'(head_words);
@@ -256,6 +277,7 @@ module mtm_ingress_staging
               data: header
           };
           words_left_d = head_words;
+          desc_pop = 1'b1;
           evt.frame_in = 1'b1;
           state_d = CopyWrite;
         end else if (refused) begin
@@ -272,7 +294,6 @@ module mtm_ingress_staging
       CopyWrite: begin
         if (wr_take_i && req_q.last) begin
           req_d.valid = 1'b0;
-          desc_pop = 1'b1;
           state_d = CopyIdle;
         end else if (req_free && (buf_count_q != '0)) begin
           req_d = '{
@@ -394,11 +415,15 @@ module mtm_ingress_staging
   `MTM_ASSERT(StagingCommitted, ram_rd |-> (rd_ptr_q != commit_ptr_q))
   `MTM_ASSERT(DescNoOverflow, desc_push |-> !desc_full)
   `MTM_ASSERT(DescNoUnderflow, desc_pop |-> (desc_count_q != '0))
+  `MTM_ASSERT(DescPopHead, desc_pop |-> desc_head_valid_q)
+  `MTM_ASSERT(DescHeadStored, desc_head_valid_q |-> (desc_count_q != '0))
+  `MTM_ASSERT_KNOWN(DescHeadKnown, desc_head_valid_q ? desc_head : '0)
   `MTM_ASSERT(BufNoOverflow, inflight_q |-> (buf_kept < buf_count_t'(BufDepth)))
   `MTM_ASSERT(BufNoUnderflow, buf_pop |-> (buf_count_q != '0))
   `MTM_ASSERT(BufEmptyAtEnd, last_take |-> buf_drained)
   `MTM_COVER(StagingFull, frame_end && full_now)
   `MTM_COVER(DescFull, frame_end && desc_full)
+  `MTM_COVER(DescFetchRetried, !desc_head_valid_q && (desc_count_q != '0) && desc_push)
   `MTM_COVER(BeRefused, refused)
 
 endmodule

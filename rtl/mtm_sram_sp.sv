@@ -16,10 +16,13 @@ module mtm_sram_sp #(
   // macro selection
 `ifdef MTM_BUILD_FORMAL
   localparam bit UseKit512x32 = 1'b0;
+  localparam bit UseKit64x64 = 1'b0;
 `elsif SYNTHESIS
   localparam bit UseKit512x32 = (Depth == 512) && (Width == 32);
+  localparam bit UseKit64x64 = (Depth == 64) && (Width == 64);
 `else
   localparam bit UseKit512x32 = 1'b0;
+  localparam bit UseKit64x64 = 1'b0;
 `endif
 
   if (UseKit512x32) begin : g_kit
@@ -29,6 +32,31 @@ module mtm_sram_sp #(
 
     // A_DLY must be tied high, and the BIST port is parked with its enable low.
     RM_IHPSG13_1P_512x32_c2_bm_bist u_macro (
+        .A_CLK      (clk_i),
+        .A_MEN      (req_i),
+        .A_WEN      (req_i && we_i),
+        .A_REN      (req_i && !we_i),
+        .A_ADDR     (addr_i),
+        .A_DIN      (wdata_i),
+        .A_DLY      (1'b1),
+        .A_DOUT     (rdata_o),
+        .A_BM       ({KitWidth{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR({KitAddrW{1'b0}}),
+        .A_BIST_DIN ({KitWidth{1'b0}}),
+        .A_BIST_BM  ({KitWidth{1'b0}})
+    );
+`endif
+  end else if (UseKit64x64) begin : g_kit_64x64
+`ifdef SYNTHESIS
+    localparam int unsigned KitAddrW = 6;
+    localparam int unsigned KitWidth = 64;
+
+    RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
         .A_CLK      (clk_i),
         .A_MEN      (req_i),
         .A_WEN      (req_i && we_i),

@@ -1,4 +1,5 @@
 rtl/mtm_pkg.sv
+rtl/mtm_sram_sp.sv
 rtl/mtm_sram_2p.sv
 rtl/mtm_ingress_ctfifo.sv
 rtl/mtm_ingress_staging.sv

@@ -3,6 +3,7 @@ module tb_mtm_ingress;
 
   localparam int unsigned EvtW = $bits(ing_evt_t);
   localparam int unsigned RspDelay = 3;
+  localparam int StagingFrames = 64;
 
   typedef struct packed {
     logic  last;
@@ -17,9 +18,10 @@ module tb_mtm_ingress;
   } exp_be_req_t;
 
   typedef struct packed {
-    port_t dest;
-    rsv_t  words;
-    logic  ok;
+    port_t       dest;
+    rsv_t        words;
+    logic        ok;
+    int unsigned c0;
   } exp_sched_req_t;
 
   logic clk = 1'b0;
@@ -47,6 +49,8 @@ module tb_mtm_ingress;
   int unsigned gnt_percent = 100;
   int unsigned ack_percent = 100;
   logic gnt_allow = 1'b1;
+  logic gnt_block = 1'b0;
+  logic rewrite_block = 1'b0;
   logic ack_allow = 1'b1;
   logic ack_hold = 1'b0;
   logic exact_timing = 1'b0;
@@ -55,7 +59,6 @@ module tb_mtm_ingress;
   exp_word_t exp_be[$];
   exp_be_req_t exp_be_req[$];
   exp_sched_req_t exp_sched_req[$];
-  int unsigned first_beat_cycle = 0;
   int unsigned sched_beat_cycle[$];
   int exp_evt[EvtW];
   int got_evt[EvtW];
@@ -63,6 +66,8 @@ module tb_mtm_ingress;
   int checked_sched = 0;
   int checked_be = 0;
   int checked_timing = 0;
+  int sched_waited = 0;
+  int unsigned sched_release_cycle = 0;
   rsv_status_e be_rsp_status[RspDelay];
   logic [RspDelay-1:0] be_rsp_pipe = '0;
 
@@ -94,7 +99,7 @@ module tb_mtm_ingress;
 
   // reserve model
   // A refused scheduled header is ignored, as the reserve does.
-  assign wr_gnt = wr_req.valid && gnt_allow &&
+  assign wr_gnt = wr_req.valid && gnt_allow && !gnt_block && !(rewrite_block && wr_req.rewrite) &&
       !((wr_req.cls == ClassScheduled) && sched_rsv_rsp.valid && !sched_rsv_rsp.ok);
   assign be_rsv_ack = be_rsv_req.valid && ack_allow && !ack_hold;
 
@@ -123,14 +128,27 @@ module tb_mtm_ingress;
       if (exp_sched_req.size() == 0) begin
         fail("unexpected scheduled reservation");
       end else begin
+        // the request follows the first beat, or the release of the previous frame's context
         automatic exp_sched_req_t e = exp_sched_req.pop_front();
-        if (cycle != first_beat_cycle + 1) begin
-          fail($sformatf("sched request in %0d, first beat in %0d", cycle, first_beat_cycle));
+        automatic int unsigned want = e.c0 + 1;
+        if (sched_release_cycle + 1 > want) begin
+          want = sched_release_cycle + 1;
+          sched_waited++;
+        end
+        if (cycle != want) begin
+          fail($sformatf(
+               "sched request in %0d, expected %0d (first beat %0d, release %0d)",
+               cycle,
+               want,
+               e.c0,
+               sched_release_cycle
+               ));
         end
         if (sched_rsv_req.dest != e.dest || sched_rsv_req.words != e.words) begin
           fail($sformatf("sched request %p, expected %p", sched_rsv_req, e));
         end
         sched_rsv_rsp <= '{valid: 1'b1, ok: e.ok};
+        if (!e.ok) sched_release_cycle = cycle + 1;
       end
     end
 
@@ -187,6 +205,7 @@ module tb_mtm_ingress;
           checked_timing++;
         end
         sched_expect_header = wr_req.rewrite;
+        if (wr_req.rewrite) sched_release_cycle = cycle;
       end else begin
         if (exp_be.size() == 0) begin
           fail($sformatf("unexpected be word %p", got));
@@ -262,7 +281,6 @@ module tb_mtm_ingress;
       s_tuser = '{fcs_error: fcs && (k == n - 1), stream: stream, cls: cls, dest: dest};
       @(posedge clk);
       if (k == 0) first_cycle = cycle;
-      if (k == 0) first_beat_cycle = cycle;
       if (cls == ClassScheduled && exact_timing) sched_beat_cycle.push_back(cycle);
       @(negedge clk);
       s_tvalid = 1'b0;
@@ -306,7 +324,7 @@ module tb_mtm_ingress;
     // the first beat goes out at the coming edge, and words leave before the frame ends
     int unsigned expected_c0 = cycle;
     random_bytes(len, bytes);
-    exp_sched_req.push_back('{dest: port_t'(dest_port), words: rsv, ok: ok});
+    exp_sched_req.push_back('{dest: port_t'(dest_port), words: rsv, ok: ok, c0: expected_c0});
     sched_beat_cycle.delete();
     if (ok) begin
       expect_sched(bytes, expected_c0, rsv, stored, errored, stored_len);
@@ -382,8 +400,11 @@ module tb_mtm_ingress;
   endtask
 
   initial begin
-    byte unsigned bytes[$];
+    byte unsigned bytes         [$];
     int unsigned  c0;
+    int           waited_before;
+    int           held_frames;
+    int           held_words;
     void'($urandom(7));
     stream_cfg[3] = '{enable: 1'b1, max_len: len_t'(200)};
     stream_cfg[5] = '{enable: 1'b1, max_len: len_t'(64)};
@@ -441,11 +462,60 @@ module tb_mtm_ingress;
     be_frame(120, portmap_t'(2));
     drain();
 
-    // a scheduled frame right behind another finds the context busy
+    // back-to-back scheduled frames while the writer is held: the second waits, the third is
+    // refused
+    gnt_block = 1'b1;
+    waited_before = sched_waited;
     sched_frame(100, 1, 3, .gap_max(0));
+    sched_frame(80, 2, 9, .gap_max(0));
     random_bytes(80, bytes);
-    send(bytes, ClassScheduled, portmap_t'(2), 3, 1'b0, -1, 1, c0);
+    send(bytes, ClassScheduled, portmap_t'(4), 3, 1'b0, -1, 0, c0);
     count("sched_full");
+    idle(30);
+    gnt_block = 1'b0;
+    drain();
+    if (sched_waited != waited_before + 1) fail("second scheduled frame did not wait");
+
+    // slow grants, pairs of back-to-back frames
+    gnt_percent   = 25;
+    waited_before = sched_waited;
+    for (int i = 0; i < 6; i++) begin
+      sched_frame($urandom_range(300, 64), $urandom_range(NumPorts - 1), 9, .gap_max(0));
+      sched_frame($urandom_range(300, 64), $urandom_range(NumPorts - 1), 3, .gap_max(1),
+                  .fcs(i == 2));
+      drain();
+    end
+    gnt_percent = 100;
+    if (sched_waited != waited_before + 6) fail("not every second frame waited");
+
+    // a waiting frame is refused while the next one arrives in its request cycle
+    gnt_block = 1'b1;
+    rewrite_block = 1'b1;
+    sched_frame(120, 3, 9, .gap_max(0));
+    sched_frame(100, 5, 9, .gap_max(0), .ok(1'b0));
+    gnt_block = 1'b0;
+    while (!(wr_req.valid && wr_req.rewrite)) @(negedge clk);
+    rewrite_block = 1'b0;
+    @(negedge clk);
+    sched_frame(90, 6, 3, .gap_max(0));
+    drain();
+
+    // 64 minimum frames fill the staging while no reservation is taken
+    ack_hold = 1'b1;
+    held_frames = 0;
+    held_words = 0;
+    for (int i = 0; i < 66; i++) begin
+      automatic int   words = (MinFrameBytes + 3) / 4;
+      automatic logic fits = held_frames < StagingFrames && held_words + words <= StagingWords;
+      be_frame(MinFrameBytes, portmap_t'(1) << (i % NumPorts), .gap_max(0), .staging_full(!fits));
+      if (fits) begin
+        held_frames++;
+        held_words += words;
+      end
+    end
+    if (held_frames != StagingFrames) fail("staging burst not sized to the descriptor limit");
+    idle(20);
+    ack_hold = 1'b0;
     drain();
 
     // staging full while no reservation is taken
