@@ -42,12 +42,14 @@ module mtm_egress
   localparam int unsigned PaceOffset = 2 + PaceLag;
   localparam age_t AgeMax = '1;
   localparam age_t DecideAge = age_t'(CtStartAge - 1);
+  localparam int unsigned ReopenLatency = 8;
+  localparam int unsigned OpenAgeW = $clog2(ReopenLatency);
+  localparam logic [OpenAgeW-1:0] OpenDecide = OpenAgeW'(ReopenLatency - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     RdIdle,
     RdHeader,
     RdReread,
-    RdWait,
     RdData
   } rd_state_e;
 
@@ -62,6 +64,7 @@ module mtm_egress
     logic   skip;
     logic   started;
     logic   refused;
+    logic   passed;
     logic   errored;
     rsv_t   words;
     len_t   len_bytes;
@@ -133,6 +136,13 @@ module mtm_egress
   logic [1:0] desc_count_q, desc_count_d;
   rsv_t out_beat_q, out_beat_d;
   logic out_underrun_q, out_underrun_d;
+  logic wire_q, wire_d;
+  rsv_t wire_taken_q, wire_taken_d;
+  rsv_t wire_due_q, wire_due_d;
+  logic [7:0] wire_phase_q, wire_phase_d;
+  logic tx_start_q;
+  logic asked_q;
+  logic [OpenAgeW-1:0] open_age_q, open_age_d;
   logic m_tvalid_q, m_tvalid_d;
   word_t m_tdata_q, m_tdata_d;
   keep_t m_tkeep_q, m_tkeep_d;
@@ -144,6 +154,7 @@ module mtm_egress
   egr_evt_t evt_q, evt_d;
 
   // egress fifo
+  logic fifo_flush;
   logic fifo_push;
   logic fifo_pop;
   logic fifo_valid;
@@ -159,11 +170,11 @@ module mtm_egress
   rsv_t tail_words;
   len_t tail_len;
   logic reader_skip_evt;
-  logic reader_too_long_evt;
 
   // output to descriptor queue
   logic out_start;
   logic out_refuse;
+  logic out_pass;
   logic desc_pop;
   logic tail_start_now;
 
@@ -179,9 +190,12 @@ module mtm_egress
   logic fifo_room;
   logic head_match;
   logic sched_avail;
+  logic sched_waiting;
   logic be_avail;
   logic desc_room;
+  logic desc_settled;
   logic be_complete;
+  logic desc_tail;
 
   assign rd_hdr = header_t'(rd_data_i);
   assign final_errored = head_status_i.final_hdr.errored;
@@ -202,8 +216,16 @@ module mtm_egress
   assign head_match = head_status_i.valid && (head_status_i.base == rd_base_q) &&
       (rd_cls_q == ClassScheduled) && (rd_state_q != RdIdle);
   assign sched_avail = vpos_ahead(sched_frontier_i, read_ptr_q[ClassScheduled]);
+  assign sched_waiting = gate_status_i.sched_open && vpos_ahead(
+      sched_rsv_ptr_i, read_ptr_q[ClassScheduled]
+  );
   assign be_avail = vpos_ahead(be_frontier_i, read_ptr_q[ClassBestEffort]);
   assign desc_room = (desc_count_q < 2'(DescDepth));
+  assign desc_tail = desc_wr_q - 1'b1;
+
+  // A new frame is read only behind frames that have started, so that a put-back only ever
+  // concerns the last descriptor and the fifo holds nothing but its words.
+  assign desc_settled = (desc_count_q == '0) || desc_q[desc_tail].started || desc_q[desc_tail].skip;
 
   always_comb begin
     vpos_t filled;
@@ -211,14 +233,50 @@ module mtm_egress
     be_complete = !filled[VposW-1] && (filled >= VposW'(rd_rsv_q));
   end
 
+  // head frame decisions
+  frame_desc_t head;
+  logic head_valid;
+  logic head_alone;
+  logic out_free;
+  logic be_pending;
+  logic be_asked;
+  logic be_start;
+  logic be_drop;
+  logic preempt;
+  logic put_back;
+  logic flush;
+  vpos_t flush_ptr;
+  logic tx_start_now;
+
+  assign head = desc_q[desc_rd_q];
+  assign head_valid = (desc_count_q != '0);
+  assign head_alone = (desc_count_q == 2'd1) && !head.started && !head.skip;
+  assign out_free = !m_tvalid_q || m_tready_i;
+  assign tx_start_now = m_tvalid_q && m_tready_i && m_first_q;
+
+  assign be_pending = (head_alone && (head.cls == ClassBestEffort)) ||
+      ((desc_count_q == '0) && (rd_state_q != RdIdle) && (rd_cls_q == ClassBestEffort));
+  assign be_asked = asked_q && head_alone && (head.cls == ClassBestEffort);
+  assign be_start = be_asked && gate_status_i.be_open && gate_status_i.be_fits &&
+      !gate_status_i.be_never_fits && enable_i;
+  assign be_drop = be_asked && gate_status_i.be_never_fits;
+  assign preempt = be_pending && sched_waiting && !be_start && !be_drop;
+  assign put_back = head_alone && (head.cls == ClassScheduled) && (head.age >= DecideAge) &&
+      !gate_status_i.sched_open;
+  assign flush = preempt || put_back || be_drop;
+  assign flush_ptr = be_drop ? rd_base_q + VposW'(rd_rsv_q) : rd_base_q;
+
   // reader
   logic   hdr_issue;
   logic   data_issue;
   logic   skip_now;
   logic   read_frame;
   logic   read_limit_ok;
+  logic   reader_free;
   vpos_t  issue_vpos;
   class_e issue_cls;
+
+  assign reader_free = flush || ((rd_state_q == RdIdle) && desc_room && desc_settled);
 
   always_comb begin
     rd_state_d = rd_state_q;
@@ -231,7 +289,6 @@ module mtm_egress
     rd_known_d = rd_known_q;
     rd_itime_d = rd_itime_q;
     read_ptr_d = read_ptr_q;
-    query_d = query_q;
     hdr_issue = 1'b0;
     data_issue = 1'b0;
     skip_now = 1'b0;
@@ -245,27 +302,12 @@ module mtm_egress
     tail_words = '0;
     tail_len = '0;
     reader_skip_evt = 1'b0;
-    reader_too_long_evt = 1'b0;
     read_frame = 1'b0;
     read_limit_ok = 1'b0;
     release_d = release_q;
 
     unique case (rd_state_q)
-      // next frame, scheduled first
-      RdIdle: begin
-        if (desc_room && (sched_avail || be_avail)) begin
-          hdr_issue = 1'b1;
-          issue_cls = sched_avail ? ClassScheduled : ClassBestEffort;
-          issue_vpos = read_ptr_q[issue_cls];
-          rd_cls_d = issue_cls;
-          rd_base_d = issue_vpos;
-          rd_next_d = issue_vpos + 1'b1;
-          rd_issued_d = '0;
-          rd_rsv_d = '0;
-          rd_known_d = 1'b0;
-          rd_state_d = RdHeader;
-        end
-      end
+      RdIdle: ;
 
       RdReread: begin
         hdr_issue  = 1'b1;
@@ -280,8 +322,21 @@ module mtm_egress
           if (rd_cls_q == ClassBestEffort) begin
             rd_known_d = 1'b1;
             rd_words_d = data_words(rd_hdr.len_bytes);
-            query_d = '{valid: 1'b1, len_bytes: rd_hdr.len_bytes};
-            rd_state_d = RdWait;
+            desc_push = 1'b1;
+            desc_push_val = '{
+                cls: ClassBestEffort,
+                known: 1'b1,
+                skip: 1'b0,
+                started: 1'b0,
+                refused: 1'b0,
+                passed: 1'b0,
+                errored: 1'b0,
+                words: data_words(rd_hdr.len_bytes),
+                len_bytes: rd_hdr.len_bytes,
+                itime: rd_hdr.itime,
+                age: AgeMax
+            };
+            rd_state_d = RdData;
           end else if (!rd_hdr.open || (head_match && head_status_i.done)) begin
             rd_known_d = 1'b1;
             rd_words_d = data_words(closed_len);
@@ -292,6 +347,7 @@ module mtm_egress
                 skip: 1'b0,
                 started: 1'b0,
                 refused: 1'b0,
+                passed: 1'b0,
                 errored: closed_errored,
                 words: data_words(closed_len),
                 len_bytes: closed_len,
@@ -314,6 +370,7 @@ module mtm_egress
                 skip: 1'b0,
                 started: 1'b0,
                 refused: 1'b0,
+                passed: 1'b0,
                 errored: 1'b0,
                 words: rd_hdr.rsv_words - 1'b1,
                 len_bytes: bound_bytes(rd_hdr.rsv_words),
@@ -328,36 +385,6 @@ module mtm_egress
         end
       end
 
-      // best-effort frame waits whole for its gate
-      RdWait: begin
-        if (sched_avail) begin
-          query_d.valid = 1'b0;
-          rd_state_d = RdIdle;
-        end else if (query_q.valid && be_complete) begin
-          if (gate_status_i.be_never_fits) begin
-            query_d.valid = 1'b0;
-            skip_now = 1'b1;
-            reader_too_long_evt = 1'b1;
-          end else if (enable_i && gate_status_i.be_open && gate_status_i.be_fits) begin
-            query_d.valid = 1'b0;
-            desc_push = 1'b1;
-            desc_push_val = '{
-                cls: ClassBestEffort,
-                known: 1'b1,
-                skip: 1'b0,
-                started: 1'b0,
-                refused: 1'b0,
-                errored: 1'b0,
-                words: rd_words_q,
-                len_bytes: query_q.len_bytes,
-                itime: rd_itime_q,
-                age: AgeMax
-            };
-            rd_state_d = RdData;
-          end
-        end
-      end
-
       // final status of a cut-through frame
       RdData: begin
         if (!rd_known_q && head_match && head_status_i.done) begin
@@ -368,7 +395,7 @@ module mtm_egress
           tail_words = data_words(final_len);
           tail_len = final_len;
           if ((final_errored || (final_len == '0)) && !tail_start_now &&
-              !desc_q[desc_wr_q - 1'b1].started) begin
+              !desc_q[desc_tail].started) begin
             skip_now = 1'b1;
             tail_skip = 1'b1;
             tail_words = rd_issued_q;
@@ -390,7 +417,7 @@ module mtm_egress
     end else begin
       read_limit_ok = head_match && ((rd_rsv_d == '0) || (rd_issued_q < rd_rsv_d - 1'b1));
     end
-    if (!hdr_issue && !skip_now && read_frame && read_limit_ok && fifo_room && vpos_ahead(
+    if (!flush && !skip_now && read_frame && read_limit_ok && fifo_room && vpos_ahead(
             frontier[rd_cls_q], rd_next_q
         )) begin
       data_issue  = 1'b1;
@@ -405,9 +432,39 @@ module mtm_egress
       rd_state_d = RdIdle;
     end
 
-    // release
+    // put back or drop the head frame
+    if (flush) begin
+      desc_push = 1'b0;
+      tail_update = 1'b0;
+      reader_skip_evt = 1'b0;
+      read_ptr_d[rd_cls_q] = flush_ptr;
+      rd_state_d = RdIdle;
+    end
+
+    // next frame, scheduled first while its gate is open
+    if (reader_free) begin
+      if (sched_avail && gate_status_i.sched_open) begin
+        hdr_issue = 1'b1;
+        issue_cls = ClassScheduled;
+      end else if (be_avail && !flush) begin
+        hdr_issue = 1'b1;
+        issue_cls = ClassBestEffort;
+      end
+      if (hdr_issue) begin
+        issue_vpos = read_ptr_q[issue_cls];
+        rd_cls_d = issue_cls;
+        rd_base_d = issue_vpos;
+        rd_next_d = issue_vpos + 1'b1;
+        rd_issued_d = '0;
+        rd_rsv_d = '0;
+        rd_known_d = 1'b0;
+        rd_state_d = RdHeader;
+      end
+    end
+
+    // release holds the header of every frame that has not started
     for (int unsigned c = 0; c < 2; c++) begin
-      if ((rd_state_q != RdIdle) && (rd_cls_q == class_e'(c))) begin
+      if (((rd_state_q != RdIdle) || !desc_settled) && (rd_cls_q == class_e'(c))) begin
         release_d[c] = rd_base_q;
       end else if (vpos_not_behind(frontier[c], read_ptr_q[c])) begin
         release_d[c] = read_ptr_q[c];
@@ -429,7 +486,8 @@ module mtm_egress
   end
 
   // egress fifo
-  assign fifo_push = data_back;
+  assign fifo_flush = flush;
+  assign fifo_push  = data_back && !flush;
 
   mtm_egress_fifo #(
       .Depth(FifoDepth),
@@ -437,6 +495,7 @@ module mtm_egress
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .flush_i(fifo_flush),
       .push_i (fifo_push),
       .data_i (rd_data_i),
       .pop_i  (fifo_pop),
@@ -445,26 +504,34 @@ module mtm_egress
       .count_o(fifo_count)
   );
 
+  // best-effort query
+  always_comb begin
+    query_d = '{valid: 1'b0, len_bytes: head.len_bytes};
+    if (head_alone && (head.cls == ClassBestEffort) && be_complete && fifo_valid && !m_tvalid_q &&
+        enable_i && !tx_start_now && !tx_start_q && !flush && !be_start) begin
+      query_d.valid = 1'b1;
+    end
+  end
+
   // start check
-  frame_desc_t head;
-  logic head_valid;
-  logic out_free;
   logic beat_ok;
   logic beat_last;
   logic pace_ok;
   logic start_window;
+  logic pace_first;
   logic out_load;
   logic underrun_now;
+  logic [OpenAgeW-1:0] open_age;
   rsv_t beat_next;
   logic [PaceW-1:0] pace_words;
   logic [PaceW-1:0] written_words;
 
-  assign head = desc_q[desc_rd_q];
-  assign head_valid = (desc_count_q != '0);
-  assign out_free = !m_tvalid_q || m_tready_i;
   assign beat_next = out_beat_q + 1'b1;
   assign beat_ok = fifo_valid && (head.known || (rd_issued_q > beat_next));
   assign beat_last = head.known && (beat_next == head.words);
+  assign open_age = gate_status_i.sched_open ? open_age_q : '0;
+  assign open_age_d = !gate_status_i.sched_open ? '0 :
+      (open_age_q == OpenDecide) ? open_age_q : open_age_q + 1'b1;
 
   // A line-rate writer with the late second word has 1 + floor(125 * (age - 2) / 256) data words
   // behind the frontier, and the check allows it PaceLag cycles of write retries.
@@ -487,20 +554,28 @@ module mtm_egress
     end
   end
 
-  assign pace_ok = !head.refused && (written_words >= pace_words);
-  assign start_window = out_free && enable_i && gate_status_i.sched_open && (head.age >= DecideAge);
-  assign underrun_now = head_valid && head.started && !m_tvalid_q && m_tready_i;
+  // A frame whose gate opened while it waited starts ReopenLatency cycles after the opening, the
+  // time a header and first word read take when nothing was fetched before.
+  assign pace_ok = (written_words >= pace_words);
+  assign start_window = head_valid && (head.cls == ClassScheduled) && !head.started &&
+      !head.skip && out_free && enable_i && gate_status_i.sched_open &&
+      (head.age >= DecideAge) && (open_age == OpenDecide);
+  assign pace_first = start_window && !head.known && !head.passed && !head.refused;
+
+  // underrun in port terms, beat k due by first handshake + ceil(2.048 k)
+  assign underrun_now = wire_q && !m_tvalid_q && (wire_taken_q < wire_due_q);
 
   always_comb begin
     out_start = 1'b0;
     out_refuse = 1'b0;
+    out_pass = 1'b0;
     out_load = 1'b0;
     fifo_pop = 1'b0;
     desc_pop = 1'b0;
     out_beat_d = out_beat_q;
     out_underrun_d = out_underrun_q || underrun_now;
 
-    if (head_valid) begin
+    if (head_valid && !flush) begin
       if (head.skip) begin
         // drain a skipped frame, words still in flight included
         if (out_beat_q == head.words) begin
@@ -513,13 +588,11 @@ module mtm_egress
       end else if (head.started) begin
         out_load = out_free && beat_ok;
       end else if (head.cls == ClassBestEffort) begin
-        out_start = out_free && beat_ok;
+        out_start = be_start;
       end else if (start_window) begin
-        if (beat_ok && (head.known || pace_ok)) begin
-          out_start = 1'b1;
-        end else if (!head.known && !head.refused) begin
-          out_refuse = 1'b1;
-        end
+        out_start  = beat_ok && (head.known || head.passed || (pace_first && pace_ok));
+        out_pass   = pace_first && pace_ok;
+        out_refuse = pace_first && !pace_ok;
       end
     end
 
@@ -535,9 +608,40 @@ module mtm_egress
         out_beat_d = '0;
       end
     end
+    if (flush) begin
+      out_beat_d = '0;
+    end
   end
 
   assign tail_start_now = out_start && (desc_count_q == 2'd1);
+
+  // beats due on the wire
+  always_comb begin
+    logic [8:0] phase_sum;
+    wire_d = wire_q;
+    wire_taken_d = wire_taken_q;
+    wire_due_d = wire_due_q;
+    wire_phase_d = wire_phase_q;
+    phase_sum = {1'b0, wire_phase_q} + 9'(PaceStep);
+    if (wire_q) begin
+      wire_phase_d = phase_sum[7:0];
+      if (phase_sum[8] && (wire_due_q != '1)) begin
+        wire_due_d = wire_due_q + 1'b1;
+      end
+    end
+    if (m_tvalid_q && m_tready_i) begin
+      wire_taken_d = wire_taken_q + 1'b1;
+      if (m_tlast_q) begin
+        wire_d = 1'b0;
+      end
+    end
+    if (tx_start_now) begin
+      wire_d = !m_tlast_q;
+      wire_taken_d = rsv_t'(1);
+      wire_due_d = rsv_t'(1);
+      wire_phase_d = 8'(PaceStep);
+    end
+  end
 
   // output register
   always_comb begin
@@ -556,7 +660,8 @@ module mtm_egress
         m_tlast_d = beat_last;
         m_tkeep_d = beat_last ? last_keep(head.len_bytes[1:0]) : '1;
         m_tuser_d.itime = head.itime;
-        m_tuser_d.errored = beat_last && (head.errored || out_underrun_q || underrun_now);
+        m_tuser_d.errored = beat_last &&
+            (head.errored || (!out_start && (out_underrun_q || underrun_now)));
         m_first_d = out_start;
         m_cls_d = head.cls;
         m_len_d = head.len_bytes;
@@ -567,7 +672,7 @@ module mtm_egress
   // events
   always_comb begin
     evt_d = '0;
-    evt_d.too_long = reader_too_long_evt;
+    evt_d.too_long = be_drop;
     evt_d.ct_skipped = reader_skip_evt;
     evt_d.underrun = underrun_now && !out_underrun_q;
     evt_d.ct_errored = out_load && beat_last && head.errored;
@@ -576,12 +681,10 @@ module mtm_egress
 
   // descriptor queue
   always_comb begin
-    logic tail;
     desc_d = desc_q;
     desc_wr_d = desc_wr_q;
     desc_rd_d = desc_rd_q;
     desc_count_d = desc_count_q;
-    tail = desc_wr_q - 1'b1;
 
     for (int unsigned i = 0; i < DescDepth; i++) begin
       desc_d[i].age = age_inc(desc_q[i].age);
@@ -589,15 +692,18 @@ module mtm_egress
     if (out_refuse) begin
       desc_d[desc_rd_q].refused = 1'b1;
     end
+    if (out_pass) begin
+      desc_d[desc_rd_q].passed = 1'b1;
+    end
     if (out_start) begin
       desc_d[desc_rd_q].started = 1'b1;
     end
     if (tail_update) begin
-      desc_d[tail].known = 1'b1;
-      desc_d[tail].words = tail_words;
-      desc_d[tail].len_bytes = tail_len;
-      desc_d[tail].errored = tail_errored;
-      desc_d[tail].skip = tail_skip;
+      desc_d[desc_tail].known = 1'b1;
+      desc_d[desc_tail].words = tail_words;
+      desc_d[desc_tail].len_bytes = tail_len;
+      desc_d[desc_tail].errored = tail_errored;
+      desc_d[desc_tail].skip = tail_skip;
     end
     if (desc_push) begin
       desc_d[desc_wr_q] = desc_push_val;
@@ -607,6 +713,10 @@ module mtm_egress
       desc_rd_d = desc_rd_q + 1'b1;
     end
     desc_count_d = desc_count_q + 2'(desc_push) - 2'(desc_pop);
+    if (flush) begin
+      desc_rd_d = desc_wr_q;
+      desc_count_d = '0;
+    end
   end
 
   // registers
@@ -632,6 +742,13 @@ module mtm_egress
       desc_count_q <= '0;
       out_beat_q <= '0;
       out_underrun_q <= 1'b0;
+      wire_q <= 1'b0;
+      wire_taken_q <= '0;
+      wire_due_q <= '0;
+      wire_phase_q <= '0;
+      tx_start_q <= 1'b0;
+      asked_q <= 1'b0;
+      open_age_q <= '0;
       m_tvalid_q <= 1'b0;
       m_tdata_q <= '0;
       m_tkeep_q <= '0;
@@ -653,7 +770,11 @@ module mtm_egress
       rd_itime_q <= rd_itime_d;
       read_ptr_q <= read_ptr_d;
       release_q <= release_d;
-      tag_q <= {tag_q[ReadLatency-2:0], tag_d};
+      if (flush) begin
+        tag_q <= {{(ReadLatency - 1) {rd_tag_t'('0)}}, tag_d};
+      end else begin
+        tag_q <= {tag_q[ReadLatency-2:0], tag_d};
+      end
       rd_cmd_q <= rd_cmd_d;
       query_q <= query_d;
       desc_q <= desc_d;
@@ -662,6 +783,13 @@ module mtm_egress
       desc_count_q <= desc_count_d;
       out_beat_q <= out_beat_d;
       out_underrun_q <= out_underrun_d;
+      wire_q <= wire_d;
+      wire_taken_q <= wire_taken_d;
+      wire_due_q <= wire_due_d;
+      wire_phase_q <= wire_phase_d;
+      tx_start_q <= tx_start_now;
+      asked_q <= query_q.valid && !flush;
+      open_age_q <= open_age_d;
       m_tvalid_q <= m_tvalid_d;
       m_tdata_q <= m_tdata_d;
       m_tkeep_q <= m_tkeep_d;
@@ -685,11 +813,7 @@ module mtm_egress
   assign m_tlast_o = m_tlast_q;
   assign m_tuser_o = m_tuser_q;
   assign evt_o = evt_q;
-  assign tx_start_o = '{
-          valid: m_tvalid_q && m_tready_i && m_first_q,
-          cls: m_cls_q,
-          len_bytes: m_len_q
-      };
+  assign tx_start_o = '{valid: tx_start_now, cls: m_cls_q, len_bytes: m_len_q};
 
   // axi stability
   `MTM_ASSERT(a_axi_hold, m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(m_tdata_o) && $stable
@@ -702,6 +826,8 @@ module mtm_egress
   `MTM_ASSERT(a_read_behind_frontier, hdr_issue || data_issue |-> vpos_ahead(frontier[issue_cls],
                                                                              issue_vpos))
   `MTM_ASSERT(a_one_read, !(hdr_issue && data_issue))
+  `MTM_ASSERT(a_sched_read_open,
+              hdr_issue && (issue_cls == ClassScheduled) |-> gate_status_i.sched_open)
   `MTM_ASSERT_KNOWN(a_header_known, hdr_back ? rd_data_i : '0)
   `MTM_ASSERT(a_unicast_header, hdr_back |-> !rd_hdr.mcref)
 
@@ -712,7 +838,16 @@ module mtm_egress
   `MTM_ASSERT(a_desc_no_underflow, desc_pop |-> head_valid)
   `MTM_ASSERT(a_fifo_frame_only, fifo_pop |-> head_valid)
 
-  // release and read pointers
+  // best-effort query and start
+  `MTM_ASSERT(a_query_blank, tx_start_o.valid |=> !gate_query_o.valid ##1 !gate_query_o.valid)
+  `MTM_ASSERT(a_query_idle, gate_query_o.valid |-> !m_tvalid_o && fifo_valid && head_alone)
+  `MTM_ASSERT(a_be_start_ready,
+              be_start |-> out_free && beat_ok && head_alone && (head.cls == ClassBestEffort))
+  `MTM_ASSERT(a_be_start_presented, be_start |=> m_tvalid_o)
+
+  // put-back and release
+  `MTM_ASSERT(a_flush_one_frame, flush && head_valid |-> head_alone && (head.cls == rd_cls_q))
+  `MTM_ASSERT(a_put_back_held, put_back |-> (release_q[ClassScheduled] == rd_base_q))
   `MTM_ASSERT(a_be_release_frontier, vpos_not_behind(be_frontier_i, be_release_o))
   `MTM_ASSERT(a_sched_release_frontier, vpos_not_behind(sched_frontier_i, sched_release_o))
   `MTM_ASSERT(a_be_release_rsv, vpos_not_behind(be_rsv_ptr_i, be_release_o))
@@ -722,6 +857,9 @@ module mtm_egress
   // start only at or after the cut-through start age
   `MTM_ASSERT(a_sched_start_age,
               out_start && (head.cls == ClassScheduled) |-> head.age >= DecideAge)
+  `MTM_ASSERT(a_sched_start_open,
+              out_start && (head.cls == ClassScheduled) |-> gate_status_i.sched_open)
   `MTM_ASSERT(a_tx_start_first, tx_start_o.valid |-> m_tvalid_o && m_tready_i)
+  `MTM_ASSERT(a_underrun_in_frame, underrun_now |-> head_valid && head.started)
 
 endmodule

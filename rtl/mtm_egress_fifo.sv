@@ -11,6 +11,7 @@ module mtm_egress_fifo #(
     /* verilator lint_off SYNCASYNCNET */
     input  logic              rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic              flush_i,
     input  logic              push_i,
     input  logic [ Width-1:0] data_i,
     input  logic              pop_i,
@@ -40,6 +41,10 @@ module mtm_egress_fifo #(
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q  <= '0;
+    end else if (flush_i) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push_i) begin
         wr_ptr_q <= ptr_inc(wr_ptr_q);
@@ -63,6 +68,7 @@ module mtm_egress_fifo #(
   `MTM_ASSERT(a_fifo_no_overflow, push_i |-> (count_q < CountW'(Depth)) || pop_i)
   `MTM_ASSERT(a_fifo_no_underflow, pop_i |-> valid_o)
   `MTM_ASSERT(a_fifo_count_range, count_q <= CountW'(Depth))
-  `MTM_ASSERT_KNOWN(a_fifo_ctrl_known, {push_i, pop_i})
+  `MTM_ASSERT(a_fifo_flush_alone, flush_i |-> !push_i && !pop_i)
+  `MTM_ASSERT_KNOWN(a_fifo_ctrl_known, {flush_i, push_i, pop_i})
 
 endmodule

@@ -5,6 +5,7 @@ module tb_mtm_egress;
   localparam int VposMask = (1 << VposW) - 1;
   localparam int AgeLimit = (1 << AgeW) - 1;
   localparam int MaxCycles = 200000;
+  localparam int ReopenLatency = 8;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -82,6 +83,7 @@ module tb_mtm_egress;
     int start_at;
     int first_valid;
     int header_reads;
+    bit port_underrun;
   endclass
 
   localparam int StartAny = 0;
@@ -108,6 +110,22 @@ module tb_mtm_egress;
   int last_handshake;
   bit be_never_fits;
   bit sched_gate_open;
+  bit mac_fast;
+  bit fits_random;
+  bit fits_now;
+
+  // port-terms underrun model and query history
+  bit wire_busy;
+  int wire_start;
+  int wire_taken;
+  bit wire_underrun;
+  int model_underrun;
+  int last_tx_start;
+  bit query_prev;
+  bit query_prev2;
+  bit fits_prev;
+  bit be_first_prev;
+  int query_count;
 
   int count_too_long;
   int count_underrun;
@@ -308,11 +326,12 @@ module tb_mtm_egress;
       mac_acc -= 256;
       mac_credit = 1'b1;
     end
-    m_tready = mac_credit;
+    m_tready = mac_fast || mac_credit;
+    fits_now = !be_never_fits && (!fits_random || ($urandom_range(3) == 0));
     gate_status = '{
         sched_open: sched_gate_open,
         be_open: 1'b1,
-        be_fits: !be_never_fits,
+        be_fits: fits_now,
         be_never_fits: be_never_fits
     };
   endtask
@@ -366,10 +385,47 @@ module tb_mtm_egress;
         in_frame = 1'b1;
         frame_first_valid = cycle;
         beat_index = 0;
+        check_be_start();
+      end
+      check_query();
+      if (wire_busy && !m_tvalid && wire_taken < (125 * (cycle - wire_start)) / 256 + 1) begin
+        wire_underrun = 1'b1;
       end
       if (m_tvalid && m_tready) check_beat();
+      be_first_prev = in_frame_first();
+      query_prev2 = query_prev;
+      query_prev = gate_query.valid;
+      fits_prev = gate_status.be_fits && !gate_status.be_never_fits && enable;
     end
   end
+
+  // no query in the two cycles after a tx_start, and a fitting answer starts the frame
+  task automatic check_query();
+    if (gate_query.valid) begin
+      query_count++;
+      if (cycle - last_tx_start <= 2) begin
+        $fatal(1, "cycle %0d: query %0d cycles after tx_start", cycle, cycle - last_tx_start);
+      end
+      if (m_tvalid) $fatal(1, "cycle %0d: query while a beat is on the port", cycle);
+    end
+    // the query that follows a fitting one is void, its frame has already started
+    if (query_prev2 && fits_prev && !be_first_prev && !in_frame_first()) begin
+      $fatal(1, "cycle %0d: fitting answer in the previous cycle, no best-effort start", cycle);
+    end
+  endtask
+
+  function automatic bit in_frame_first();
+    return in_frame && frame_first_valid == cycle && expected.size() != 0 && !expected[0].sched;
+  endfunction
+
+  // best-effort first beat exactly two cycles after a query answered with be_fits
+  task automatic check_be_start();
+    if (expected.size() == 0 || expected[0].sched) return;
+    if (!query_prev2 || !fits_prev) begin
+      $fatal(1, "cycle %0d: best-effort frame %0d starts without a fitting query", cycle,
+             expected[0].id);
+    end
+  endtask
 
   task automatic check_beat();
     frame_c f;
@@ -398,7 +454,20 @@ module tb_mtm_egress;
     if (m_tlast != last) $fatal(1, "frame %0d beat %0d: tlast %0b", f.id, beat_index, m_tlast);
     if (m_tkeep != keep) $fatal(1, "frame %0d beat %0d: tkeep %b", f.id, beat_index, m_tkeep);
     if (int'(m_tuser.itime) != f.itime) $fatal(1, "frame %0d: itime %0d", f.id, m_tuser.itime);
-    if (m_tuser.errored != (last && f.expect_errored)) begin
+    if (beat_index == 1) begin
+      wire_start = cycle;
+      wire_taken = 0;
+      wire_underrun = 1'b0;
+      wire_busy = 1'b1;
+      last_tx_start = cycle;
+    end
+    wire_taken++;
+    if (last) begin
+      wire_busy = 1'b0;
+      model_underrun += int'(wire_underrun);
+      f.port_underrun = wire_underrun;
+    end
+    if (m_tuser.errored != (last && (f.expect_errored || wire_underrun))) begin
       $fatal(1, "frame %0d beat %0d: errored %0b", f.id, beat_index, m_tuser.errored);
     end
     if (last) begin
@@ -594,21 +663,129 @@ module tb_mtm_egress;
     if (f.first_valid <= c0 + int'(CtLatency)) $fatal(1, "busy case started early");
   endtask
 
-  // gate closed past the start age, the frame starts in the cycle after the gate opens
+  // first beat after the scheduled gate opens in cycle g on an idle egress
+  function automatic int reopen_start(frame_c f, int g);
+    return (g + ReopenLatency > f.c0 + int'(CtLatency)) ? g + ReopenLatency : f.c0 + int'(CtLatency);
+  endfunction
+
+  // the assignment lands in the next tick, so the gate status changes in cycle + 1
+  task automatic set_sched_gate(bit open, output int changed);
+    sched_gate_open = open;
+    changed = cycle + 1;
+  endtask
+
+  // gate closed from before the reservation, the frame is read only once the gate opens
   task automatic test_gate_closed();
     frame_c f;
     int c0;
+    int g;
     c0 = cycle + 3;
-    sched_gate_open = 1'b0;
+    set_sched_gate(1'b0, g);
     f = plan_sched(c0, 300, 1522, 50, 0, 1'b0, 0, 0);
-    expect_frame(f, StartExact, c0 + int'(CtLatency) + 6);
     wait_cycles(c0 + int'(CtLatency) + 4 - cycle);
-    sched_gate_open = 1'b1;
+    set_sched_gate(1'b1, g);
+    expect_frame(f, StartExact, reopen_start(f, g));
     drain();
+
+    // opened before the cut-through start, so the later of the two bounds counts
+    c0 = cycle + 3;
+    set_sched_gate(1'b0, g);
+    f = plan_sched(c0, 120, 1522, 90, 0, 1'b0, 0, 0);
+    wait_cycles(c0 + 3 - cycle);
+    set_sched_gate(1'b1, g);
+    expect_frame(f, StartExact, reopen_start(f, g));
+    drain();
+    if (f.first_valid != c0 + int'(CtLatency) + 1) $fatal(1, "early opening case not exercised");
+  endtask
+
+  // pre-read frame put back when its gate is closed at the decision, best effort runs meanwhile
+  task automatic test_put_back();
+    frame_c f;
+    frame_c be[3];
+    int c0;
+    int g;
+    c0 = cycle + 3;
+    f = plan_sched(c0, 200, 1522, 17, 0, 1'b0, 0, 0);
+    watch_bank = int'(fixed_bank(queue_t'(queue_index(1'b1)), vpos_t'(f.base)));
+    watch_row = int'(fixed_row(vpos_t'(f.base)));
+    watch_reads = 0;
+    wait_cycles(c0 + 5 - cycle);
+    set_sched_gate(1'b0, g);
+    for (int i = 0; i < 3; i++) begin
+      be[i] = plan_be(c0 + 20 + 40 * i, 100 + 4 * i);
+      expect_frame(be[i], StartAny, 0);
+    end
+    wait_cycles(c0 + 500 - cycle);
+    foreach (be[i]) if (be[i].first_valid < 0) $fatal(1, "best effort held back by a closed gate");
+    if (watch_reads != 1)
+      $fatal(1, "scheduled header read %0d times before the put-back", watch_reads);
+    set_sched_gate(1'b1, g);
+    expect_frame(f, StartExact, reopen_start(f, g));
+    drain();
+    if (watch_reads != 2) $fatal(1, "scheduled header read %0d times, want 2", watch_reads);
+    watch_bank = -1;
+  endtask
+
+  // a mac that pulls every cycle sees gaps but no underrun from a line-rate writer
+  task automatic test_fast_mac();
+    int underruns;
+    underruns = count_underrun;
+    mac_fast  = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      frame_c f;
+      int c0;
+      c0 = cycle + 3;
+      f  = plan_sched(c0, 64 + 97 * i, 1522, (i * 53 + 7) % 125, 0, 1'b0, 0, 0);
+      expect_frame(f, StartExact, c0 + int'(CtLatency));
+      drain();
+    end
+    mac_fast = 1'b0;
+    if (count_underrun != underruns)
+      $fatal(1, "fast mac counted %0d underruns", count_underrun - underruns);
+  endtask
+
+  // writer passes the start check, then drops to one word in four cycles
+  task automatic test_slow_underrun();
+    int underruns;
+    underruns = count_underrun;
+    for (int m = 0; m < 2; m++) begin
+      frame_c f;
+      int c0;
+      mac_fast = (m == 1);
+      c0 = cycle + 3;
+      f = plan_sched(c0, 240, 1522, 60, 0, 1'b0, 0, 0);
+      for (int k = 12; k < f.data_write.size(); k++) f.data_write[k] = f.data_write[k-1] + 4;
+      f.last_write = f.data_write[f.data_write.size()-1];
+      f.rewrite = f.last_write + 1;
+      expect_frame(f, StartExact, c0 + int'(CtLatency));
+      drain();
+      if (!f.port_underrun) $fatal(1, "slow writer did not miss a due beat");
+    end
+    mac_fast = 1'b0;
+    if (count_underrun != underruns + 2)
+      $fatal(1, "slow writers counted %0d underruns", count_underrun - underruns);
+  endtask
+
+  // short best-effort frames back to back, with random answers from the gate
+  task automatic test_query();
+    int queries;
+    queries = query_count;
+    mac_fast = 1'b1;
+    fits_random = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      frame_c f;
+      f = plan_be(cycle + 2 + i, 4 + 4 * (i % 3));
+      expect_frame(f, StartAny, 0);
+    end
+    drain();
+    fits_random = 1'b0;
+    mac_fast = 1'b0;
+    if (query_count - queries < 10) $fatal(1, "only %0d queries", query_count - queries);
   endtask
 
   initial begin
-    watch_bank   = -1;
+    watch_bank = -1;
+    last_tx_start = -100;
     next_base[0] = 0;
     next_base[1] = 0;
     rsv_end_q[0] = 0;
@@ -627,7 +804,14 @@ module tb_mtm_egress;
     test_busy();
     test_gate_closed();
     test_too_long();
+    test_put_back();
+    test_fast_mac();
+    test_slow_underrun();
+    test_query();
 
+    if (count_underrun != model_underrun) begin
+      $fatal(1, "underrun counted %0d, port-terms model %0d", count_underrun, model_underrun);
+    end
     if (count_frame_out != count_tx_start)
       $fatal(1, "frame_out %0d, tx_start %0d", count_frame_out, count_tx_start);
     if (be_release != be_rsv_ptr || sched_release != sched_rsv_ptr) begin
