@@ -279,7 +279,16 @@ one bank write a cycle, the scheduled context first. Best-effort frames are
 stored whole in a 1024-word staging RAM per port and are reserved only when
 the port's best-effort context is free, so every reserved frame has an active
 writer. Scheduled frames pass through a 512-word cut-through FIFO and are
-reserved in the cycle after their first beat.
+reserved in the cycle after their first beat. A port writes one scheduled frame
+at a time. A scheduled frame whose first beat arrives while the port's previous
+scheduled frame is still being written waits in the FIFO and is reserved in the
+cycle after the previous frame's final header is written. One frame can wait
+this way, and a scheduled frame that arrives while one waits is dropped and
+counted (sched_full).
+
+The staging RAM holds 1024 words and at most 64 frames. A best-effort frame
+that finds either limit reached while it arrives is dropped whole at its last
+beat (staging_full). Room is freed when a frame has been copied out.
 
 Per bank, a read always wins. Among writes to one bank (always writes of the
 same queue) the write nearest its queue's read position wins, which is the
@@ -305,31 +314,67 @@ cycles of each other is free.
 Egress
 ------
 
-At every frame boundary the scheduled queue has priority over the best-effort
-queue. A best-effort frame starts only when it has been written completely,
-its port's best-effort gate is open and the guard band of the Gate section
-lets it finish before the gate next closes. A best-effort frame whose wire time
-exceeds the longest best-effort window of the active gate list can never
+Each egress port reads one word a cycle from its own queues, scheduled queue
+first at every frame boundary, and sends the frames on its AXI4-Stream port.
+A frame's egress copy carries the bytes of the stored frame. ``tkeep`` of the
+last beat follows the frame length, and ``tuser.itime`` carries the header's
+ingress time field on every beat.
+
+Best-effort frames
+^^^^^^^^^^^^^^^^^^
+
+A best-effort frame starts only when it has been written completely, its
+port's best-effort gate is open and the guard band of the Gate section lets it
+finish before the gate next closes. A best-effort frame whose wire time exceeds
+the longest best-effort window of the active gate list (less 18 ns) can never
 start, so the egress drops it from the head of its queue and counts it
-(too_long). A scheduled frame starts only while its scheduled gate is open.
+(too_long).
 
-A scheduled frame starts cut-through at a fixed time. If its first ingress beat
-is accepted in cycle c0, its first egress beat is presented
-(``m_axis_tvalid_o`` high) in cycle c0 + 11 when all of the following hold: the
-egress is idle with no earlier frame in either queue being sent, ``EGRESS_EN``
-is set for the port, the scheduled gate is open and the frame's writer has kept
-up with a line-rate ingress. The latency is the same for every frame and every
-arrival phase.
+A best-effort frame whose first beat is presented in cycle s goes before every
+scheduled frame that was not yet waiting with its gate open in cycle s - 1.
 
-A line-rate ingress delivers one word every 2.048 cycles (32 ns). If by the
-start cycle the writer has delivered fewer words than a line-rate ingress would
-have, the egress refuses the cut-through start and sends the frame once it is
-complete. An egress that is busy when a scheduled frame's start cycle comes
-starts it as soon as it is free, with the same check.
+Scheduled frames
+^^^^^^^^^^^^^^^^
 
-If the egress has no beat for the MAC in the middle of a frame despite the
-start rule (an underrun), it marks the frame's last beat errored and counts the
-underrun. The frame continues with the missing words when they arrive.
+Let R be the cycle in which a scheduled frame is reserved. R is c0 + 1, where
+c0 is the cycle its first ingress beat is accepted, unless the frame waited
+behind its port's previous scheduled frame (see Write path). A scheduled frame
+starts cut-through at a fixed time after R. Its first beat is presented in
+cycle
+
+    max(R + 10, g + 8)
+
+where g is the first cycle of the scheduled gate's current open window (the
+first cycle of a run of cycles whose gate time lies in an open scheduled
+window), provided that in the cycle before, the egress is idle, no earlier
+frame of its queues is pending, ``EGRESS_EN`` is set and the start check
+passes. For a frame reserved while its gate is open and its egress idle, the
+first beat therefore comes exactly 11 cycles after its first ingress beat,
+whatever the arrival phase.
+
+The start check protects the egress from overtaking a slow writer. It passes
+when the frame is complete or when at decision age a (cycles since R + 1) the
+writer has written at least 1 + floor(125 (a - 3) / 256) data words, which is
+what a line-rate ingress delivers. A frame received at line rate whose writer
+loses no more than one write to other writers always passes. A frame whose
+ingress falls behind line rate by more than one word is refused. A refused
+frame is sent once it is complete, under the same gate rules. Every frame,
+refused or not, must arrive intact.
+
+A scheduled frame is read only while its scheduled gate is open. A frame whose
+gate closes before it starts is put back and read again when the gate opens,
+so a scheduled frame never holds best-effort frames back while its gate is
+closed.
+
+Underrun
+^^^^^^^^
+
+If the first beat of a frame is accepted in cycle s, beat k (counted from 0) is
+due by cycle s + ceil(2.048 k). If the egress cannot offer a due beat, that is
+an underrun. The frame's last beat is then marked errored and the underrun is
+counted once for the frame. The frame continues with the missing words when
+they arrive. A MAC that takes beats faster than line rate, or that stalls, never
+causes an underrun by itself.
 
 Gate
 ----
@@ -628,13 +673,14 @@ The counters are per ingress port unless marked egress.
    * - scheduled frame whose stream entry is not enabled
      - frame dropped
      - bad_stream
-   * - best-effort frame with bad tkeep, runt, oversize or FCS error
-     - frame dropped (first of these in that order)
-     - bad_tkeep, runt, oversize, fcs_error
    * - best-effort frame that does not fit in the staging RAM
      - frame dropped, the ingress never stalls
      - staging_full
-   * - scheduled queue without room at reservation
+   * - best-effort frame that is oversize, a runt, has bad tkeep or an FCS error
+     - frame dropped (first of these in that order)
+     - oversize, runt, bad_tkeep, fcs_error
+   * - scheduled queue without room at reservation, or a second scheduled
+       frame waiting behind its port's previous one
      - frame dropped
      - sched_full
    * - best-effort queue without room at reservation
@@ -646,9 +692,9 @@ The counters are per ingress port unless marked egress.
    * - scheduled frame longer than its reservation, or whose cut-through FIFO fills
      - truncated to the words that fit, last beat errored
      - truncated
-   * - scheduled frame with bad tkeep, runt or FCS error
-     - forwarded, last beat errored
-     - bad_tkeep, runt, fcs_error
+   * - scheduled frame that is a runt, has bad tkeep or an FCS error
+     - forwarded, last beat errored (first of these in that order)
+     - runt, bad_tkeep, fcs_error
    * - errored scheduled frame already on the wire
      - last beat errored
      - ct_errored (egress)
@@ -810,3 +856,9 @@ Same-cycle outcomes
      - taken one a cycle, round-robin, order free
    * - counter clear and increment
      - the counter becomes 0
+   * - STREAM, ``INGRESS_EN`` or ``EGRESS_EN`` write and a first beat
+     - the first beat uses the value before the write
+   * - best-effort and scheduled acceptance on one port
+     - both are counted in frame_in
+   * - errored scheduled frame that also underruns
+     - both ct_errored and underrun are counted
