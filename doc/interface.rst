@@ -400,12 +400,13 @@ itself. The advance of cycle c is the time input of cycle c minus that of cycle
 c - 1, in units of 1/256 ns. An advance from 3584 to 4416 (14.0 ns to 17.25 ns)
 is ordinary, so rate corrections of the time unit pass through as ordinary
 advance. Any other advance, including zero and negative advances, is a step.
-The first time input after reset is a step as well. Steps of the time input
-must be at least 64 cycles apart.
+Steps of the time input must be at least 64 cycles apart, and steps exactly 64
+cycles apart are allowed.
 
 The gate time becomes valid in the 64th cycle after reset ends (cycle c0 + 64,
 where c0 is the first cycle with ``rst_ni`` high). No list can be active
-before then.
+before then. The time input of cycle c0 counts as a step, so the first later
+step may come in cycle c0 + 64. Time inputs during reset are not seen.
 
 Gate lists
 ^^^^^^^^^^
@@ -424,7 +425,9 @@ A list is accepted only if it meets all of these rules:
 * the length is 1 to 64,
 * C is 1000 to 2\ :sup:`30` ns,
 * O(0) is 0 and the offsets increase strictly, the last one below C,
-* every window, the last one included, is at least 1000 ns long.
+* every window, the last one included, is at least 1000 ns long,
+* B is at least 25,000 ns after the time base figure M of the commit (see
+  Shadow lists and handover).
 
 The minimum window leaves the executor time to fetch the next entry from the
 list RAM. Entries that software has not written since reset hold undefined
@@ -439,10 +442,26 @@ are 1 while gating is disabled (CONTROL.ENABLE = 0) and while no list is
 active. A change of ENABLE is seen by ``status_o`` from the cycle after the
 response to the write.
 
+The gate state that allows a start is the one in ``status_o`` in the cycle in
+which the egress decides the start, which is the cycle before the first beat is
+presented. A scheduled frame decided in the last open cycle of its window
+therefore starts one cycle (at most 17.25 ns) after the gate time of the close.
+A best-effort frame is also held to ``be_fits``, which judges the gate at the
+gate time of the first-beat cycle.
+
 A step reaches the gate P cycles after it appears at the time input. The
 per-port resolver uses those cycles to find the list, cycle start and entry in
 force at the new time, so the new state is exact in the cycle the step reaches
 the gate, forward or backward, across any number of events or cycles.
+
+The resolver takes the same number of cycles for every time, base, cycle time
+and length. For a step at the time input in cycle s, it starts in cycle s + 2,
+forms (t - B) mod C two bits a cycle (32 cycles for the 64-bit difference),
+searches the entries with six probes of two cycles, reads three entries in four
+cycles and builds the result in three. The result is ready in cycle s + 54, and
+the executor takes it in cycle s + 59, five cycles before the step reaches the
+gate. The worst case of the quotient (t - B near 2\ :sup:`63` ns with C near
+1000 ns) takes exactly as long as any other step.
 
 Guard band
 ^^^^^^^^^^
@@ -451,7 +470,8 @@ The egress asks with ``query_i`` (valid, length L in bytes) in cycle c and sees
 ``be_fits`` and ``be_never_fits`` in cycle c + 1. It presents the first beat of
 a frame in cycle c + 2 at the earliest, so the frame is judged against the gate
 time of that cycle. A frame occupies the wire for W(L) = 8 x (8 + L + 12) ns,
-preamble and interframe gap included.
+preamble and interframe gap included. The longest frame (1522 bytes) occupies
+it for 12,336 ns.
 
 The wire model keeps F, the time at which the wire becomes free. F is 0 after
 reset and changes only in cycles y with a valid gate time:
@@ -461,9 +481,10 @@ reset and changes only in cycles y with a valid gate time:
   ``tx_start_i`` is valid,
 * otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L).
 
-Frames of both classes count. For a query in cycle c, with t = Tg(c + 2) and F
-taken at the start of cycle c - 1 (frames started up to cycle c - 2),
-``be_fits`` in cycle c + 1 is 1 if and only if all of these hold:
+Frames of both classes count, and so do frames started while gating is
+disabled. For a query in cycle c, with t = Tg(c + 2) and F taken at the start of
+cycle c - 1 (frames started up to cycle c - 2), ``be_fits`` in cycle c + 1 is 1
+if and only if all of these hold:
 
 * ``query_i.valid`` is 1,
 * gating is disabled, or else all of the following,
@@ -475,8 +496,9 @@ The next close X is the start of the first entry with a closed best-effort gate
 after the entry in force at t, walking the active list cyclically. A close that
 lies 65,535 ns or more after the end of the entry in force counts as no close,
 and so does a list without any closed entry. Without an active list there is no
-close. While a shadow list waits for its handover at time H, and the commit's
-response came in cycle r with c >= r + 2, the waiting list is counted:
+close. A waiting list with handover time H is counted for queries in cycles
+r + 2 to x + 2, where r is the cycle of the commit's response and x is the
+cycle in which a cancel takes effect (no upper limit without a cancel):
 
 * if the active list closes before H, X is that close,
 * otherwise, if the new list's entry 0 has its best-effort gate closed, X = H,
@@ -485,11 +507,34 @@ response came in cycle r with c >= r + 2, the waiting list is counted:
   65,535 ns rule measured from the end of its entry 0.
 
 ``be_never_fits`` in cycle c + 1 is 1 when the query is valid, gating is
-enabled, a list is active at t and W(L) exceeds that list's longest
-best-effort window. The longest window is the longest run of consecutive open
-entries, wrapping from the last entry to entry 0, saturated at 65,535 ns (a
-list without a closed entry has 65,535 ns). It is computed when the list is
-committed and can be read in ACT_WINDOW.
+enabled, a list is active at t and W(L) + 18 ns exceeds that list's longest
+best-effort window. The 18 ns margin is the largest ordinary advance of one
+cycle (17.25 ns) rounded up to whole nanoseconds. The first cycle whose gate
+time is in the longest window has a gate time at most 17 ns past the window's
+start, so a frame with ``be_never_fits`` at 0 fits in that cycle when the wire
+is free, no step is near and no waiting list is counted. The egress therefore
+never waits forever for a frame that is not dropped.
+
+The longest window is the longest run of consecutive open entries, wrapping
+from the last entry to entry 0. It saturates at 65,535 ns, so a run of
+65,535 ns or more and a list without a closed entry both read 65,535 ns. It is
+computed when the list is committed and can be read in ACT_WINDOW.
+
+``be_never_fits`` uses the active list only. A frame that fits only the windows
+of a waiting list is dropped as too long while the old list is active. A frame
+that fits the old list but exceeds the longest window of the waiting list can
+still start before the handover if ``be_fits`` allows it, and is dropped after
+the handover.
+
+Frames on the wire
+^^^^^^^^^^^^^^^^^^
+
+A frame is judged once, in the timeline in force at its start. A frame that is
+on the wire when a step reaches the gate, or when ENABLE changes from 0 to 1,
+keeps the judgement of its start. It can end in a closed window of the new
+timeline, and this does not count as an overlap of a closed window. The wire
+model carries its remaining busy time across the step, so later frames are
+judged after it.
 
 Shadow lists and handover
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -498,22 +543,41 @@ Software writes the shadow list (entries, BASE, CYCLE, LENGTH) and then writes
 CONTROL with COMMIT set. The response to the commit waits for the list check,
 which reads every entry twice, and comes 2n + 5 cycles after the request is
 presented for a list of length n. A list refused for its length or cycle time
-answers after 3 cycles. Both may be delayed further, because a commit
-completes only in a cycle r whose time input had no step in cycles r - 66 to
-r - 2.
+is answered after 3 cycles. The response never waits for steps.
 
-The commit is refused if the list breaks a rule above or if B is not later than
-the time input of cycle r - 2. A refused list leaves the state as it was and
-sets STATUS.REFUSED with its causes. An accepted list is pending from cycle r,
-with handover time H = B. The handover happens in the first cycle h >= r whose
-gate time is at or after H. From cycle h the new list is active, entry 0
-starting at H, and the former active list is the shadow. Because B is later than
-the time input of cycle r - 2, h is at least r + 63.
+Let r be the cycle of the response and M the largest time input of cycles
+r - 66 to r - 2. The commit is refused with BASE_PAST unless
+B >= M + 25,000 ns. The figure is two wire times of the longest frame
+(2 x 12,336 ns = 24,672 ns) rounded up. A query answered up to cycle r + 1 does
+not count the waiting list. It judges a frame that starts by gate time M and
+follows at most one frame still on the wire, so the frame ends before
+M + 24,672 ns and leaves the wire before the handover. M also bounds every time
+input that a step still on its way to the gate can carry. Such a step is
+resolved without the waiting list and lands before H, where the executor meets
+the handover as usual.
+
+A refused list leaves the state as it was and sets STATUS.REFUSED with its
+causes. An accepted list is pending from cycle r, with handover time H = B. The
+handover happens in the first cycle h >= r whose gate time is at or after H.
+From cycle h the new list is active, entry 0 starting at H, and the former
+active list is the shadow. Only a step at the time input in cycle r - 1 or
+later can bring the gate time to H, so h is at least r + 63. Without a step, h
+is at least r + 1512, because the time input advances by at most 17.25 ns a
+cycle.
 
 While a list is pending, every access to the shadow list (ENTRY reads and
 writes, BASE, CYCLE and LENGTH writes, and CONTROL writes with COMMIT set)
 returns PSLVERR and changes nothing. CONTROL writes without COMMIT and all other
 reads are served as usual.
+
+A CONTROL write with CANCEL set withdraws a pending list. The cancel takes effect
+in the cycle x before its response. It is accepted while no time input of
+cycles r - 1 to x - 1 is at or after H. From cycle x + 1 STATUS.PENDING is 0,
+the handover does not happen, and the list is the shadow list again, with its
+entries, BASE, CYCLE and LENGTH as committed, so software can change it and
+commit it again. Once the time input has reached H, the executor or the
+resolver may already hold the new list, so the cancel returns PSLVERR and the
+handover goes ahead. A cancel without a pending list only writes ENABLE.
 
 Steps meet the handover by the same rule. A forward step from before H to H or
 later performs the handover in the cycle the step reaches the gate, with the
@@ -570,7 +634,8 @@ requests ``cfg_req_i.valid`` must be low for at least one cycle. With
      - CONTROL
      - RW
      - 0
-     - [0] ENABLE, [1] COMMIT (write 1 to commit the shadow list, reads 0)
+     - [0] ENABLE, [1] COMMIT (write 1 to commit the shadow list, reads 0),
+       [2] CANCEL (write 1 to withdraw a pending list, reads 0)
    * - 0x114
      - STATUS
      - RO
@@ -608,11 +673,12 @@ offset, and a write to a read-only register, returns PSLVERR. A read returns
 the state of the cycle before its response, and STATUS shows the lists as they
 stand at the gate time of that cycle. ACTIVE_LIST names which of
 the two list buffers is active. The REFUSED flag and its causes describe the
-most recent commit and are cleared by the next accepted one. BAD_LENGTH and
-BAD_CYCLE are checked first, and when either is set the entry rules are not
-checked. BASE_PAST is checked for every commit. The ACT registers read 0 until
-the first handover. A CONTROL write sets ENABLE whether COMMIT is set or not,
-unless it returns PSLVERR.
+most recent commit and are cleared by the next accepted one. A cancel leaves
+them as they are. BAD_LENGTH and BAD_CYCLE are checked first, and when either
+is set the entry rules are not checked. BASE_PAST is checked for every commit.
+The ACT registers read 0 until the first handover. A CONTROL write sets ENABLE
+whether COMMIT or CANCEL is set or not, unless it returns PSLVERR. A CONTROL
+write with both COMMIT and CANCEL set returns PSLVERR.
 
 Same-cycle outcomes at the gate
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -626,14 +692,27 @@ Same-cycle outcomes at the gate
      - accepted, and written into the new shadow (the former active list)
    * - shadow list write taking effect in cycle h - 1
      - PSLVERR, no change
+   * - cancel taking effect in cycle h - 1
+     - PSLVERR, no change, the handover happens in cycle h
+   * - cancel taking effect in cycle h
+     - accepted as a cancel without a pending list, the new list stays active
+   * - cancel taking effect in cycle x, the time input of cycle x - 1 at or
+       after H for the first time
+     - PSLVERR, no change
+   * - cancel taking effect in cycle x, a step to H or later at the time input
+       in cycle x
+     - accepted, the step reaches the gate without a handover
    * - commit while a step is between the time input and the gate
-     - the response waits until no step is in flight
+     - answered at its fixed time, the step lands before H
+   * - commit with steps exactly 64 cycles apart
+     - answered at its fixed time
    * - step whose new time is at or after H
      - handover in the cycle the step reaches the gate
    * - time input passes H, then a backward step to before H within 64 cycles
      - the handover happens when the gate time reaches H, and the new list
        stays active after the step
-   * - active list event at exactly H
+   * - active list event at exactly H, or shortly before H while the executor
+       fetches the next entry
      - the new list's entry 0 is in force at H
    * - ``tx_start_i`` in a step cycle
      - the frame starts at the end of the busy time carried across the step

@@ -27,6 +27,9 @@ module mtm_gate
   } reg_state_e;
 
   localparam int unsigned PortFieldW = ApbAddrW - 1 - RegWindowW;
+  localparam int unsigned CtlEnable = 0;
+  localparam int unsigned CtlCommit = 1;
+  localparam int unsigned CtlCancel = 2;
 
   typedef struct packed {
     logic valid;
@@ -39,6 +42,7 @@ module mtm_gate
   logic enable_q;
   logic pend_q;
   logic pend_list_q;
+  logic pend_due_q;
   gate_ns_t handover_stop_q;
   gate_ns_t handover_close_q;
   logic refused_q;
@@ -56,6 +60,9 @@ module mtm_gate
   logic take_req;
   logic entry_access;
   logic pending;
+  logic due;
+  logic commit_req;
+  logic cancel_req;
   logic shadow;
   logic active_valid;
   logic active_list;
@@ -83,6 +90,8 @@ module mtm_gate
   refuse_t check_refuse;
   list_info_t check_info;
   refuse_t commit_refuse;
+  logic [NsW:0] base_floor;
+  logic cancel_taken;
   gate_ns_t commit_stop;
 
   // decode
@@ -97,6 +106,12 @@ module mtm_gate
   assign active_list = owner_q[0].list;
   assign pending = pend_q && !(active_valid && (active_list == pend_list_q));
   assign shadow = !active_list;
+
+  // once the time input has reached the handover time, the resolver or the executor may have
+  // taken the pending list, so it can no longer be cancelled
+  assign due = pend_due_q || (tb_i.in_ns >= cfg_q[pend_list_q].base);
+  assign commit_req = cfg_req_i.wdata[CtlCommit];
+  assign cancel_req = cfg_req_i.wdata[CtlCancel];
 
   always_comb begin
     handover = '0;
@@ -124,11 +139,12 @@ module mtm_gate
   end
 
   // commit outcome
+  assign base_floor  = {1'b0, tb_i.recent_ns} + (NsW + 1)'(BaseMarginNs);
   assign commit_stop = cfg_q[shadow].base + NsW'(check_info.first_span);
 
   always_comb begin
     commit_refuse = check_refuse;
-    commit_refuse.base = cfg_q[shadow].base <= tb_i.in_ns;
+    commit_refuse.base = {1'b0, cfg_q[shadow].base} < base_floor;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,6 +154,7 @@ module mtm_gate
       enable_q <= 1'b0;
       pend_q <= 1'b0;
       pend_list_q <= 1'b0;
+      pend_due_q <= 1'b0;
       handover_stop_q <= '0;
       handover_close_q <= '0;
       refused_q <= 1'b0;
@@ -152,6 +169,9 @@ module mtm_gate
       end
       if (!pending) begin
         pend_q <= 1'b0;
+        pend_due_q <= 1'b0;
+      end else if (due) begin
+        pend_due_q <= 1'b1;
       end
 
       unique case (reg_state_q)
@@ -189,15 +209,21 @@ module mtm_gate
                     end
                   end
                   RegControl: begin
-                    if (cfg_req_i.wdata[1] && pending) begin
+                    if (commit_req && (cancel_req || pending)) begin
                       rsp_q.error <= 1'b1;
-                    end else if (cfg_req_i.wdata[1]) begin
+                    end else if (cancel_req && pending && due) begin
+                      rsp_q.error <= 1'b1;
+                    end else if (commit_req) begin
                       // the response waits for the list check and the commit
                       rsp_q.ready <= 1'b0;
                       served_q <= 1'b0;
                       reg_state_q <= RegCheck;
                     end else begin
-                      enable_q <= cfg_req_i.wdata[0];
+                      enable_q <= cfg_req_i.wdata[CtlEnable];
+                      if (cancel_req) begin
+                        pend_q <= 1'b0;
+                        pend_due_q <= 1'b0;
+                      end
                     end
                   end
                   default: rsp_q.error <= 1'b1;
@@ -249,24 +275,23 @@ module mtm_gate
           end
         end
 
+        // A step still on its way to the gate was resolved without this list, which is safe
+        // because the base is later than every input the step can carry.
         default: begin
-          // Commit only while no step is between the time input and the gate. A step resolution
-          // then either starts after the list is pending or has already reached the gate.
-          if (tb_i.quiet) begin
-            served_q <= 1'b1;
-            rsp_q.ready <= 1'b1;
-            enable_q <= cfg_req_i.wdata[0];
-            refuse_q <= commit_refuse;
-            refused_q <= |commit_refuse;
-            if (!(|commit_refuse)) begin
-              pend_q <= 1'b1;
-              pend_list_q <= shadow;
-              info_q[shadow] <= check_info;
-              handover_stop_q <= commit_stop;
-              handover_close_q <= commit_stop + NsW'(check_info.first_close);
-            end
-            reg_state_q <= RegIdle;
+          served_q <= 1'b1;
+          rsp_q.ready <= 1'b1;
+          enable_q <= cfg_req_i.wdata[CtlEnable];
+          refuse_q <= commit_refuse;
+          refused_q <= |commit_refuse;
+          if (!(|commit_refuse)) begin
+            pend_q <= 1'b1;
+            pend_list_q <= shadow;
+            pend_due_q <= 1'b0;
+            info_q[shadow] <= check_info;
+            handover_stop_q <= commit_stop;
+            handover_close_q <= commit_stop + NsW'(check_info.first_close);
           end
+          reg_state_q <= RegIdle;
         end
       endcase
     end
@@ -279,8 +304,10 @@ module mtm_gate
   assign reg_rd.en = entry_access && !cfg_req_i.write && !pending;
   assign reg_rd.list = shadow;
   assign reg_rd.index = index_t'(req_offset >> 2);
+  assign cancel_taken = take_req && cfg_req_i.write && (int'(req_offset) == RegControl) &&
+                        cancel_req && !commit_req && pending && !due;
   assign check_start = take_req && cfg_req_i.write && (int'(req_offset) == RegControl) &&
-                       cfg_req_i.wdata[1] && !pending;
+                       commit_req && !cancel_req && !pending;
 
   list_rd_t check_port;
   assign check_rd = check_port.en ? check_port : reg_rd;
@@ -378,7 +405,10 @@ module mtm_gate
   `MTM_ASSERT(PendingListIsShadow,
               pend_q |-> pend_list_q != active_list || !active_valid || !pending)
   `MTM_ASSERT_KNOWN(ResponseKnown, cfg_rsp_o.ready)
-  `MTM_COVER(CommitAccepted, (reg_state_q == RegCommit) && tb_i.quiet && !(|commit_refuse))
-  `MTM_COVER(CommitRefused, (reg_state_q == RegCommit) && tb_i.quiet && (|commit_refuse))
+  `MTM_ASSERT(DueOnlyPending, pend_due_q |-> pend_q)
+  `MTM_COVER(CommitAccepted, (reg_state_q == RegCommit) && !(|commit_refuse))
+  `MTM_COVER(CommitRefused, (reg_state_q == RegCommit) && (|commit_refuse))
+  `MTM_COVER(CommitStepInFlight, (reg_state_q == RegCommit) && tb_i.step)
+  `MTM_COVER(CancelTaken, cancel_taken)
 
 endmodule

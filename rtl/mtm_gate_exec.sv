@@ -52,6 +52,10 @@ module mtm_gate_exec
 
   gate_ns_t lead_ns;
   logic load;
+  logic take_handover;
+  gate_slot_t upcoming;
+  logic next_due;
+  logic handover_due;
   logic event_due;
   cycle_t next_cycle;
   length_t next_length;
@@ -62,13 +66,21 @@ module mtm_gate_exec
 
   assign lead_ns = tb_i.ns[TapLead];
   assign load = tb_i.valid[TapLead] && tb_i.mark[TapLead];
-  assign event_due = tb_i.valid[TapLead] && !tb_i.mark[TapLead] && next_q.valid &&
-                     (lead_ns >= next_q.start);
-  assign next_cycle = cfg_i[next_q.list].cycle;
-  assign next_length = cfg_i[next_q.list].length;
+
+  // A pending handover that comes no later than the successor replaces it. The successor itself
+  // is kept, so that a cancelled handover leaves the list running. While a fetch is under way the
+  // successor starts after the gate time, so a handover that is due comes first.
+  assign take_handover = handover_i.valid && (!next_q.valid || (handover_i.start <= next_q.start));
+  assign upcoming = take_handover ? handover_i : next_q;
+  assign next_due = next_q.valid && (lead_ns >= next_q.start);
+  assign handover_due = handover_i.valid && (lead_ns >= handover_i.start);
+  assign event_due = tb_i.valid[TapLead] && !tb_i.mark[TapLead] &&
+                     (take_handover ? handover_due : next_due);
+  assign next_cycle = cfg_i[upcoming.list].cycle;
+  assign next_length = cfg_i[upcoming.list].length;
   assign fetch_cycle = cfg_i[fetch_list_q].cycle;
   assign fetch_length = cfg_i[fetch_list_q].length;
-  assign next_wrap = (length_t'(next_q.index) + 1'b1) == next_length;
+  assign next_wrap = (length_t'(upcoming.index) + 1'b1) == next_length;
 
   always_comb begin
     fetched = '0;
@@ -105,11 +117,11 @@ module mtm_gate_exec
       fetch_q <= FetIdle;
     end else if (event_due) begin
       // next entry comes into force, fetch the one after it
-      cur_q <= next_q;
+      cur_q <= upcoming;
       next_q.valid <= 1'b0;
-      fetch_list_q <= next_q.list;
-      fetch_index_q <= next_wrap ? '0 : next_q.index + 1'b1;
-      fetch_cycle_start_q <= next_q.cycle_start + (next_wrap ? NsW'(next_cycle) : '0);
+      fetch_list_q <= upcoming.list;
+      fetch_index_q <= next_wrap ? '0 : upcoming.index + 1'b1;
+      fetch_cycle_start_q <= upcoming.cycle_start + (next_wrap ? NsW'(next_cycle) : '0);
       fetch_q <= FetIssueEntry;
     end else begin
       unique case (fetch_q)
@@ -142,20 +154,10 @@ module mtm_gate_exec
           fetch_q <= FetClose;
         end
         FetClose: begin
-          // a pending handover at or before the fetched entry replaces it
-          if (handover_i.valid && (handover_i.start <= fetch_start_q)) begin
-            next_q <= handover_i;
-          end else begin
-            next_q <= fetched;
-          end
+          next_q  <= fetched;
           fetch_q <= FetIdle;
         end
-        default: begin
-          if (handover_i.valid && (!next_q.valid ||
-                                   (!next_q.handover && (handover_i.start <= next_q.start)))) begin
-            next_q <= handover_i;
-          end
-        end
+        default: ;
       endcase
     end
   end
@@ -180,7 +182,9 @@ module mtm_gate_exec
   // entries are long enough that every fetch ends before its entry is due
   `MTM_ASSERT(FetchInTime,
               (fetch_q == FetClose) && tb_i.valid[TapLead] && !load |-> lead_ns < fetch_start_q)
-  `MTM_ASSERT(EventNotDuringFetch, event_due |-> fetch_q == FetIdle)
-  `MTM_COVER(HandoverEvent, event_due && next_q.handover)
+  `MTM_ASSERT(EventNotDuringFetch, event_due && !take_handover |-> fetch_q == FetIdle)
+  `MTM_ASSERT(SuccessorOwnList, next_q.valid |-> !next_q.handover)
+  `MTM_COVER(HandoverEvent, event_due && take_handover)
+  `MTM_COVER(HandoverDuringFetch, event_due && take_handover && (fetch_q != FetIdle))
 
 endmodule

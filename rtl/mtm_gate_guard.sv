@@ -160,9 +160,11 @@ module mtm_gate_guard
                                              (wire_ns(
           query_i.len_bytes
       ) <= slack_q.slack)));
-      status_q.be_never_fits <= query_i.valid && enable_i && slack_q.valid && (wire_ns(
+      // the margin covers the largest advance of one cycle, so that a frame that is not refused
+      // fits from the first cycle of the longest window
+      status_q.be_never_fits <= query_i.valid && enable_i && slack_q.valid && (({1'b0, wire_ns(
           query_i.len_bytes
-      ) > info_i[slack_q.list].window);
+      )} + (CloseW + 1)'(FitMarginNs)) > {1'b0, info_i[slack_q.list].window});
     end
   end
 

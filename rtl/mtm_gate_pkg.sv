@@ -24,6 +24,7 @@ package mtm_gate_pkg;
   localparam int unsigned DelayPtrW = $clog2(DelayDepth);
   localparam int unsigned DelayW = AdvanceW + 1;
   localparam int unsigned DelayRead = GateDelay - GateLead - 1;
+  localparam int unsigned RecentCycles = GateDelay + 1;
 
   // gate lists
   localparam int unsigned ListDepth = 64;
@@ -35,6 +36,8 @@ package mtm_gate_pkg;
   localparam int unsigned MaxCycleNs = 1 << OffsetW;
   localparam int unsigned EntryW = OffsetW + 2;
   localparam int unsigned RemBits = 2;
+  localparam int unsigned BaseMarginNs = 25_000;
+  localparam int unsigned FitMarginNs = 18;
   localparam int unsigned RemCycles = NsW / RemBits;
 
   // time to the next best-effort close, all ones means out of reach
@@ -86,9 +89,9 @@ package mtm_gate_pkg;
   // shared time base bus, tap k carries the gate time of cycle c + GateLead - k
   typedef struct packed {
     logic                    step;
-    logic                    quiet;
     gate_ns_t                in_ns;
     gate_ns_t                prev_ns;
+    gate_ns_t                recent_ns;
     logic [GateTaps-1:0]     valid;
     logic [GateTaps-1:0]     mark;
     gate_ns_t [GateTaps-1:0] ns;

@@ -14,7 +14,10 @@ module mtm_gate_resolve
     input  gate_tb_t          tb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  list_cfg_t   [1:0] cfg_i,
+    // only the list and the start of the handover decide a step
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gate_slot_t        handover_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic              active_valid_i,
     input  logic              active_list_i,
     output list_rd_t          rd_o,
@@ -43,7 +46,6 @@ module mtm_gate_resolve
   logic done;
   logic [CountW-1:0] count_q;
   gate_ns_t step_ns_q;
-  logic take_q;
   logic has_q;
   logic list_q;
   logic before_q;
@@ -105,7 +107,6 @@ module mtm_gate_resolve
       state_q <= ResIdle;
       count_q <= '0;
       step_ns_q <= '0;
-      take_q <= 1'b0;
       has_q <= 1'b0;
       list_q <= 1'b0;
       before_q <= 1'b0;
@@ -134,7 +135,6 @@ module mtm_gate_resolve
       if (tb_i.step) begin
         // list choice
         step_ns_q <= tb_i.in_ns;
-        take_q <= take_new;
         has_q <= take_new || active_valid_i;
         list_q <= take_new ? handover_i.list : active_list_i;
         state_q <= ResSetup;
@@ -151,7 +151,7 @@ module mtm_gate_resolve
             read_q <= '0;
             if (!has_q) begin
               cur_q   <= '0;
-              next_q  <= handover_i;
+              next_q  <= '0;
               state_q <= ResDone;
             end else begin
               state_q <= ResDivide;
@@ -252,10 +252,6 @@ module mtm_gate_resolve
               default: begin
                 next_q.close_far <= next_close_q == CloseFar;
                 next_q.close <= next_q.stop + NsW'(next_close_q);
-                // a pending handover that comes first replaces the successor
-                if (!take_q && handover_i.valid && (handover_i.start <= next_q.start)) begin
-                  next_q <= handover_i;
-                end
                 state_q <= ResDone;
               end
             endcase

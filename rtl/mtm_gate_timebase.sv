@@ -18,6 +18,8 @@ module mtm_gate_timebase
   localparam logic [SinceW-1:0] SinceMax = SinceW'(GateDelay + 1);
   localparam logic [DelayPtrW-1:0] ReadAhead = DelayPtrW'(DelayDepth - (DelayRead - 2));
   localparam logic [DelayPtrW:0] FillDone = (DelayPtrW + 1)'(DelayRead);
+  localparam int unsigned PeakAgeW = $clog2(RecentCycles + 1);
+  localparam logic [PeakAgeW-1:0] PeakAgeMax = PeakAgeW'(RecentCycles);
 
   gate_time_t time_in;
   gate_time_t in_q;
@@ -29,6 +31,9 @@ module mtm_gate_timebase
   advance_t advance_q;
   gate_time_t step_time_q;
   logic [SinceW-1:0] since_q;
+  gate_ns_t peak_q;
+  logic [PeakAgeW-1:0] peak_age_q;
+  logic peak_live;
 
   logic [DelayPtrW-1:0] wr_ptr_q;
   logic [DelayW-1:0] line_out;
@@ -56,6 +61,8 @@ module mtm_gate_timebase
       advance_q <= '0;
       step_time_q <= '0;
       since_q <= SinceMax;
+      peak_q <= '0;
+      peak_age_q <= PeakAgeMax;
     end else begin
       in_q <= time_in;
       prev_ns_q <= in_q[TimeW-1:FracW];
@@ -64,6 +71,10 @@ module mtm_gate_timebase
       advance_q <= advance_t'(advance);
       if (is_step) begin
         step_time_q <= time_in;
+        peak_q <= in_q[TimeW-1:FracW];
+        peak_age_q <= '0;
+      end else if (peak_age_q != PeakAgeMax) begin
+        peak_age_q <= peak_age_q + 1'b1;
       end
       if (step_q) begin
         since_q <= '0;
@@ -72,6 +83,11 @@ module mtm_gate_timebase
       end
     end
   end
+
+  // Time input just before the latest step, while it is among the last RecentCycles inputs. Steps
+  // are at least GateDelay cycles apart and ordinary advances are positive, so it and the newest
+  // input bound every input of that span.
+  assign peak_live = peak_age_q < PeakAgeW'(RecentCycles - 1);
 
   // delay line of advances and step marks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -140,9 +156,9 @@ module mtm_gate_timebase
 
   always_comb begin
     tb_o.step = step_q;
-    tb_o.quiet = !step_q && (since_q >= SinceW'(GateDelay)) && acc_valid_q;
     tb_o.in_ns = in_q[TimeW-1:FracW];
     tb_o.prev_ns = prev_ns_q;
+    tb_o.recent_ns = (peak_live && (peak_q > in_q[TimeW-1:FracW])) ? peak_q : in_q[TimeW-1:FracW];
     tb_o.valid = {tap_valid_q, acc_valid_q};
     tb_o.mark = {tap_mark_q, acc_mark_q};
     tb_o.ns = {tap_ns_q, acc_q[TimeW-1:FracW]};

@@ -8,7 +8,9 @@ module tb_mtm_gate;
   localparam int MinEntry = 1000;
   localparam int StepLow = 3584;
   localparam int StepHigh = 4416;
-  localparam int MaxCycles = 1_400_000;
+  localparam longint unsigned BaseMargin = 25_000;
+  localparam longint unsigned FitMargin = 18;
+  localparam int MaxCycles = 1_600_000;
   localparam longint unsigned Never = 64'hFFFF_FFFF_FFFF_FFFF;
 
   localparam int OffBaseLo = 'h100;
@@ -19,6 +21,9 @@ module tb_mtm_gate;
   localparam int OffStatus = 'h114;
   localparam int OffActBaseLo = 'h118;
   localparam int OffActWindow = 'h128;
+  localparam logic [31:0] CtlEnable = 32'h1;
+  localparam logic [31:0] CtlCommit = 32'h2;
+  localparam logic [31:0] CtlCancel = 32'h4;
 
   class GateList;
     longint unsigned base;
@@ -27,6 +32,8 @@ module tb_mtm_gate;
     longint unsigned off[64];
     bit sched[64];
     bit be[64];
+    int ready = -1;
+    int cancel = -1;
   endclass
 
   // clock, reset and cycle count
@@ -81,6 +88,7 @@ module tb_mtm_gate;
   int adv = 4000;
   int adv_hold = 0;
   int adv_force = -1;
+  int adv_lock = -1;
   int last_step = 0;
   int steps_done = 0;
 
@@ -125,7 +133,9 @@ module tb_mtm_gate;
         adv_hold = 8 + int'($urandom % 56);
       end
       adv_hold--;
-      next = hist[cyc] + 72'(adv_force >= 0 ? adv_force : adv);
+      if (adv_force >= 0) next = hist[cyc] + 72'(adv_force);
+      else if (adv_lock >= 0) next = hist[cyc] + 72'(adv_lock);
+      else next = hist[cyc] + 72'(adv);
       adv_force = -1;
     end
     hist[cyc+1] = next;
@@ -137,8 +147,6 @@ module tb_mtm_gate;
   GateList lists[$];
   int act_id = -1;
   int pend_id = -1;
-  longint unsigned pend_h;
-  int pend_ready = 0;
   int list_at[MaxCycles];
   int pend_at[MaxCycles];
   longint unsigned wire_at[MaxCycles];
@@ -194,9 +202,15 @@ module tb_mtm_gate;
     return Never;
   endfunction
 
-  function automatic longint unsigned next_close(int a, int b, longint unsigned h,
-                                                 longint unsigned t);
+  // a waiting list counts for queries from two cycles after its commit to two after its cancel
+  function automatic bit counts(GateList l, int c);
+    return (c >= l.ready + 2) && (l.cancel < 0 || c <= l.cancel + 2);
+  endfunction
+
+  function automatic longint unsigned next_close(int a, int b, longint unsigned t);
     longint unsigned close_a;
+    longint unsigned h;
+    h = (b >= 0) ? lists[b].base : 0;
     close_a = (a >= 0) ? close_after(lists[a], t) : Never;
     if (b < 0 || close_a < h) return close_a;
     if (!lists[b].be[0]) return h;
@@ -233,7 +247,13 @@ module tb_mtm_gate;
   always @(posedge clk) begin
     int x;
     x = cyc + 3;
-    if (gate_valid(x) && (pend_id >= 0) && (x >= pend_ready) && (gate_ns(x) >= pend_h)) begin
+    // a cancelled list is kept a few cycles for the guard checks of queries it still counted for
+    if (pend_id >= 0 && lists[pend_id].cancel >= 0 && x > lists[pend_id].cancel + 8) pend_id = -1;
+    if (gate_valid(
+            x
+        ) && (pend_id >= 0) && (x >= lists[pend_id].ready) && lists[pend_id].cancel < 0 && (gate_ns(
+            x
+        ) >= lists[pend_id].base)) begin
       act_id  = pend_id;
       pend_id = -1;
       handovers++;
@@ -299,10 +319,19 @@ module tb_mtm_gate;
     wr(OffLength, (length_field >= 0) ? length_field : l.n);
   endtask
 
+  // largest time input of cycles r - 66 to r - 2 for a response in cycle r
+  function automatic longint unsigned recent_ns(int r);
+    longint unsigned m = 0;
+    for (int y = r - 66; y <= r - 2; y++) begin
+      if (y >= first && in_ns(y) > m) m = in_ns(y);
+    end
+    return m;
+  endfunction
+
   // expected refusal bits: base, short, order, cycle, length from bit 4 up
   function automatic logic [4:0] refusal(GateList l, int length_field, longint unsigned in_time);
     logic [4:0] why = '0;
-    why[0] = l.base <= in_time;
+    why[0] = (in_time + BaseMargin < in_time) || (l.base < in_time + BaseMargin);
     if (length_field < 1 || length_field > 64) why[4] = 1'b1;
     if (l.cycle < longint'(MinEntry) || l.cycle > 64'd1073741824) why[3] = 1'b1;
     if (why[4] || why[3]) return why;
@@ -316,31 +345,36 @@ module tb_mtm_gate;
     return why;
   endfunction
 
-  task automatic commit(GateList l, bit enable, int length_field = -1, bit expect_pending = 1'b1);
+  int commits_in_flight = 0;
+  int commit_ready;
+
+  task automatic commit(GateList l, bit enable, int length_field = -1, bit expect_pending = 1'b1,
+                        int at = -1);
     logic [31:0] st;
+    logic [31:0] rdata;
     logic [4:0] why;
+    bit err;
     int len = (length_field >= 0) ? length_field : l.n;
-    wr(OffControl, {30'd0, 1'b1, enable});
-    why = refusal(l, len, in_ns(ready_cycle - 2));
-    // the response comes after the list check, in a cycle with no step in flight
-    begin
-      int d;
-      d = request_cycle + ((why[4] || why[3]) ? 2 : 2 * len + 4);
-      while (1) begin
-        bit quiet = 1'b1;
-        for (int y = d - 65; y <= d - 1; y++) quiet &= !is_step(y);
-        if (quiet) break;
-        d++;
-      end
-      if (ready_cycle != d + 1) begin
-        $fatal(1, "commit answered in cycle %0d, expected %0d", ready_cycle, d + 1);
+    bus_access(1'b1, OffControl, CtlCommit | 32'(enable), rdata, err, at);
+    if (err) $fatal(1, "commit returned PSLVERR");
+    commit_ready = ready_cycle;
+    why = refusal(l, len, recent_ns(ready_cycle));
+    // the response comes a fixed time after the request, steps in flight or not
+    if (ready_cycle != request_cycle + ((len < 1 || len > 64 || l.cycle < longint'(MinEntry) ||
+                                         l.cycle > 64'd1073741824) ? 3 : 2 * len + 5)) begin
+      $fatal(1, "commit of length %0d requested in cycle %0d answered in cycle %0d", len,
+             request_cycle, ready_cycle);
+    end
+    for (int y = ready_cycle - 66; y <= ready_cycle - 2; y++) begin
+      if (is_step(y)) begin
+        commits_in_flight++;
+        break;
       end
     end
     if (why == '0) begin
+      l.ready = ready_cycle;
       lists.push_back(l);
       pend_id = lists.size() - 1;
-      pend_h = l.base;
-      pend_ready = ready_cycle;
     end
     rd(OffStatus, st);
     if (st[8:4] != why) $fatal(1, "refusal bits %b, expected %b", st[8:4], why);
@@ -349,9 +383,44 @@ module tb_mtm_gate;
     if ((why == '0) != expect_pending) $fatal(1, "commit outcome not as planned");
   endtask
 
+  // cancel of a waiting list, refused once the time input has reached its base
+  int cancels_taken = 0;
+  int cancels_refused = 0;
+
+  task automatic cancel(bit expect_err, int at = -1);
+    logic [31:0] rdata;
+    bit err;
+    bit exp_err;
+    int x;
+    int p;
+    bus_access(1'b1, OffControl, CtlCancel | 32'(en_model), rdata, err, at);
+    x = ready_cycle - 1;
+    p = pend_at[x];
+    exp_err = 1'b0;
+    if (p >= 0) begin
+      for (int y = lists[p].ready - 1; y <= x - 1; y++) exp_err |= in_ns(y) >= lists[p].base;
+    end
+    if (err != exp_err) $fatal(1, "cancel in cycle %0d error %0d, expected %0d", x, err, exp_err);
+    if (err != expect_err) $fatal(1, "cancel in cycle %0d not as planned", x);
+    if (p >= 0 && !err) begin
+      lists[p].cancel = x;
+      cancels_taken++;
+    end
+    cancels_refused += int'(err);
+  endtask
+
   // steps of the time input
-  task automatic step_to_ns(longint unsigned target);
-    while (cyc < last_step + Delay + 8) @(posedge clk);
+  task automatic schedule_step(longint unsigned target, int at);
+    if (at < cyc + 2 || at < last_step + Delay) $fatal(1, "step at cycle %0d cannot be placed", at);
+    step_to   = {target, 8'($urandom)};
+    step_at   = at;
+    step_req  = 1'b1;
+    last_step = at;
+    steps_done++;
+  endtask
+
+  task automatic step_to_ns(longint unsigned target, int spacing = Delay + 8);
+    while (cyc < last_step + spacing) @(posedge clk);
     @(posedge clk);
     step_to   = {target, 8'($urandom)};
     step_at   = cyc + 2;
@@ -360,6 +429,15 @@ module tb_mtm_gate;
     steps_done++;
     while (step_req) @(posedge clk);
   endtask
+
+  // time input of a future cycle while the advance is locked
+  function automatic longint unsigned predict_ns(int c);
+    logic [71:0] v;
+    int span;
+    span = adv_lock * (c - cyc);
+    v = hist[cyc] + 72'(span);
+    return v[71:8];
+  endfunction
 
   task automatic run(int cycles);
     repeat (cycles) @(posedge clk);
@@ -390,6 +468,9 @@ module tb_mtm_gate;
   int frames_started = 0;
   int tx_hold = 0;
   bit traffic = 1'b1;
+  int focus_len = 0;
+  int first_fits = 0;
+  int resolve_worst = 0;
 
   always @(posedge clk) begin
     int k;
@@ -433,11 +514,31 @@ module tb_mtm_gate;
           longint unsigned close;
           t = gate_ns(x);
           open_now = (list_at[x] < 0) || be_at(lists[list_at[x]], t);
-          counted = ((pend_at[x] >= 0) && (k - 1 >= pend_ready + 2)) ? pend_at[x] : -1;
-          close = next_close(list_at[x], counted, pend_h, t);
+          counted = (pend_at[x] >= 0 && counts(lists[pend_at[x]], k - 1)) ? pend_at[x] : -1;
+          close = next_close(list_at[x], counted, t);
           start = (wire_at[k-2] > t) ? wire_at[k-2] : t;
           exp_fits = open_now && !blank && ((close == Never) || (start + wire_len <= close));
-          exp_never = (list_at[x] >= 0) && (wire_len > longint'(longest_window(lists[list_at[x]])));
+          // a frame that is not refused fits from the first cycle of the longest window
+          if (open_now && !blank && list_at[x] >= 0 && list_at[x-1] == list_at[x] &&
+              counted < 0 && !be_at(
+                  lists[list_at[x]], gate_ns(x - 1)
+              ) && wire_at[k-2] <= t && !(wire_len + FitMargin > longint'(longest_window(
+                  lists[list_at[x]]
+              )))) begin
+            int idx;
+            longint unsigned cs;
+            eval(lists[list_at[x]], t, idx, cs);
+            if (close_after(
+                    lists[list_at[x]], t
+                ) - (cs + lists[list_at[x]].off[idx]) == longint'(longest_window(
+                    lists[list_at[x]]
+                ))) begin
+              if (!exp_fits) $fatal(1, "cycle %0d: longest window does not take the frame", k);
+              if (int'(query_prev.len_bytes) == focus_len) first_fits++;
+            end
+          end
+          exp_never = (list_at[x] >= 0) &&
+              (wire_len + FitMargin > longint'(longest_window(lists[list_at[x]])));
         end
         if (status.be_fits !== exp_fits || status.be_never_fits !== exp_never) begin
           $fatal(1, "cycle %0d len %0d: fits %b never %b, expected %b %b", k, query_prev.len_bytes,
@@ -468,11 +569,11 @@ module tb_mtm_gate;
         if (tx.cls == ClassBestEffort && en_model) begin
           longint unsigned close;
           int counted;
-          counted = (pend_at[k] >= 0 && k - 2 >= pend_ready + 2) ? pend_at[k] : -1;
+          counted = (pend_at[k] >= 0 && counts(lists[pend_at[k]], k - 2)) ? pend_at[k] : -1;
           if (list_at[k] >= 0 && !be_at(lists[list_at[k]], start)) begin
             $fatal(1, "cycle %0d frame starts in a closed window", k);
           end
-          close = next_close(list_at[k], counted, pend_h, start);
+          close = next_close(list_at[k], counted, start);
           if (close != Never && start + wire_of(int'(tx.len_bytes)) > close) begin
             $fatal(1, "cycle %0d frame of %0d bytes overlaps the close at %0d", k, tx.len_bytes,
                    close);
@@ -497,10 +598,28 @@ module tb_mtm_gate;
       tx_hold = 60;
     end
     query_prev = query;
-    query <= '{
-        valid: ($urandom % 10 != 0),
-        len_bytes: 11'(($urandom % 8 == 0) ? $urandom % 2048 : 64 + $urandom % 1459)
-    };
+    if (focus_len > 0) begin
+      query <= '{valid: 1'b1, len_bytes: 11'(focus_len - 1 + int'($urandom % 3))};
+    end else begin
+      query <= '{
+          valid: ($urandom % 10 != 0),
+          len_bytes: 11'(($urandom % 8 == 0) ? $urandom % 2048 : 64 + $urandom % 1459)
+      };
+    end
+  end
+
+  // resolver result against the cycle the executor takes it, 59 cycles after the step
+  int resolve_step = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && cyc > first && is_step(cyc)) resolve_step = cyc;
+    if (resolve_step >= 0 && cyc > resolve_step + 2 && u_gate.u_resolve.done) begin
+      if (cyc - resolve_step > resolve_worst) resolve_worst = cyc - resolve_step;
+      if (cyc - resolve_step > Delay - 6) begin
+        $fatal(1, "step of cycle %0d resolved in cycle %0d", resolve_step, cyc);
+      end
+      resolve_step = -1;
+    end
   end
 
   // list builders
@@ -518,9 +637,41 @@ module tb_mtm_gate;
     return l;
   endfunction
 
+  // commit whose base lies a given distance after the largest recent time input, the advance locked
+  task automatic commit_margin(GateList l, longint unsigned margin, bit expect_pending);
+    int at;
+    longint unsigned m;
+    load_list(l);
+    at = cyc + 30;
+    m = predict_ns(at + 2 * l.n + 3);
+    l.base = m + margin;
+    wr(OffBaseLo, l.base[31:0]);
+    wr(OffBaseHi, l.base[63:32]);
+    commit(l, 1'b1, -1, expect_pending, at);
+    if (recent_ns(commit_ready) != m) $fatal(1, "time prediction missed");
+  endtask
+
+  function automatic GateList copy_list(GateList l);
+    GateList n = new();
+    n.base = l.base;
+    n.cycle = l.cycle;
+    n.n = l.n;
+    n.off = l.off;
+    n.sched = l.sched;
+    n.be = l.be;
+    return n;
+  endfunction
+
+  // two entries, the best-effort window of the given length ending the cycle
+  function automatic GateList window_list(longint unsigned base, longint unsigned cycle,
+                                          longint unsigned window);
+    return make_list(base, cycle, '{0, cycle - window}, '{1, 0}, '{0, 1});
+  endfunction
+
   // scenario
   initial begin
     GateList a, b, c, d, bad;
+    GateList w[3];
     logic [31:0] value;
     int hc;
     int unsigned pick;
@@ -649,7 +800,7 @@ module tb_mtm_gate;
     load_list(b);
     step_to_ns(now_ns() + 1_000);
     commit(b, 1'b1);
-    if (ready_cycle < last_step + 66) $fatal(1, "commit completed with a step in flight");
+    if (ready_cycle > last_step + 66) $fatal(1, "the commit did not meet a step in flight");
     run(1500);
     step_to_ns(now_ns() - 50_000);
     run(2000);
@@ -752,7 +903,188 @@ module tb_mtm_gate;
     end
     run(3000);
 
-    if (handovers != 4) $fatal(1, "%0d handovers, expected 4", handovers);
+    // far from the base of the 64-entry list, where the remainder takes every quotient bit
+    for (int i = 0; i < 6; i++) begin
+      run(1200 + int'($urandom % 800));
+      step_to_ns(d.base + (64'h7FFF_FFFF_FFFF_0000 / d.cycle + rnd(1000
+                 )) * d.cycle + d.off[int'(rnd(64))] - 64'(i % 2));
+    end
+    run(2000);
+    $display("list D far from its base done");
+
+    // a commit among steps exactly 64 cycles apart
+    begin
+      GateList g;
+      int s0;
+      g = make_list(now_ns() + 60_000, 9_000, '{0, 3000, 6500}, '{1, 0, 1}, '{1, 0, 1});
+      load_list(g);
+      s0 = cyc + 10;
+      fork
+        begin
+          for (int i = 0; i < 160; i++) begin
+            longint unsigned t;
+            // the target counts from the input one step spacing before the step
+            t = in_ns(cyc) + 1_000;
+            schedule_step((i % 3 == 2) ? t - 2_500 : t + 300 + rnd(700), s0 + Delay * i);
+            while (step_req) @(posedge clk);
+          end
+        end
+      join_none
+      run(100);
+      commit(g, 1'b1);
+      wait (cyc > s0 + Delay * 160 + 10);
+      if (list_at[cyc] != lists.size() - 1) $fatal(1, "list did not take over among the steps");
+    end
+    $display("commit among steps 64 cycles apart done");
+
+    // base margin, with the advance locked to 16 ns
+    adv_lock = 4096;
+    traffic  = 1'b0;
+    run(200);
+    wr(OffControl, CtlCancel | CtlEnable);
+    wr(OffControl, CtlCommit | CtlCancel | CtlEnable, 1'b1);
+    begin
+      GateList m0;
+      GateList m1;
+      m0 = window_list(0, 20_000, 9_000);
+      commit_margin(m0, BaseMargin - 1, 1'b0);
+      m1 = window_list(0, 20_000, 9_000);
+      commit_margin(m1, BaseMargin, 1'b1);
+      cancel(1'b0);
+      rd(OffStatus, value);
+      if (value[2]) $fatal(1, "list still pending after its cancel");
+      rd(0, value);
+      if (value != {m1.be[0], m1.sched[0], 30'(m1.off[0])}) $fatal(1, "shadow entry %h", value);
+      rd(OffBaseLo, value);
+      if (value != m1.base[31:0]) $fatal(1, "shadow base %h after the cancel", value);
+      wr(OffBaseLo, 32'h0);
+    end
+
+    // a backward step in flight raises the figure the base is held against
+    for (int i = 0; i < 2; i++) begin
+      GateList m2;
+      int s1;
+      int at;
+      m2 = window_list(0, 20_000, 9_000);
+      load_list(m2);
+      while (cyc < last_step + Delay + 8) @(posedge clk);
+      s1 = cyc + 4;
+      schedule_step(now_ns() - 500_000, s1);
+      while (cyc <= s1) @(posedge clk);
+      // the response comes 65 (in flight) or 66 cycles after the step
+      at = s1 + 65 + i - (2 * m2.n + 5);
+      m2.base = predict_ns(at + 2 * m2.n + 3) + 30_000;
+      wr(OffBaseLo, m2.base[31:0]);
+      wr(OffBaseHi, m2.base[63:32]);
+      commit(m2, 1'b1, -1, i == 1, at);
+      if (i == 1) cancel(1'b0);
+    end
+    $display("base margin checked");
+
+    // cancel against the cycle the time input reaches the base
+    for (int i = 0; i < 2; i++) begin
+      GateList q;
+      int y;
+      q = window_list(0, 20_000, 9_000);
+      commit_margin(q, 40_000, 1'b1);
+      y = cyc;
+      while (predict_ns(y) < q.base) y++;
+      cancel(i == 1, y + i);
+      if (!(in_ns(y - 1) < q.base && in_ns(y) >= q.base)) $fatal(1, "time prediction missed");
+      run(Delay + 100);
+    end
+    adv_lock = -1;
+    traffic  = 1'b1;
+    rd(OffActWindow, value);
+    if (value != 9_000) $fatal(1, "window %0d after a refused cancel", value);
+
+    // cancel in h - 1 and in h, then a step in flight, on lists with windows near the saturation
+    begin
+      w[0] = window_list(now_ns() + 60_000, 70_000, 65_534);
+      load_list(w[0]);
+      commit(w[0], 1'b1);
+      while (reach_cycle(w[0].base) < 0) @(posedge clk);
+      hc = reach_cycle(w[0].base);
+      cancel(1'b1, hc - 1);
+      run(10);
+      rd(OffActWindow, value);
+      if (value != longest_window(w[0])) $fatal(1, "window %0d", value);
+
+      w[1] = window_list(now_ns() + 60_000, 70_000, 65_535);
+      load_list(w[1]);
+      commit(w[1], 1'b1);
+      while (reach_cycle(w[1].base) < 0) @(posedge clk);
+      hc = reach_cycle(w[1].base);
+      cancel(1'b0, hc);
+      rd(OffStatus, value);
+      if (value[2] || !value[0]) $fatal(1, "status %b after a cancel in the handover cycle", value);
+      rd(OffActWindow, value);
+      if (value != longest_window(w[1])) $fatal(1, "window %0d", value);
+
+      // the step onto the base is placed before the cancel is presented
+      w[2] = window_list(now_ns() + 60_000, 70_000, 65_536);
+      load_list(w[2]);
+      commit(w[2], 1'b1);
+      for (int i = 0; i < 2; i++) begin
+        int s2;
+        while (cyc < last_step + Delay + 8) @(posedge clk);
+        s2 = cyc + 6;
+        schedule_step(w[2].base + 5_000, s2);
+        cancel(i == 1, s2 + i);
+        run(Delay + 200);
+        if (i == 0) begin
+          w[2] = copy_list(w[2]);
+          w[2].base = now_ns() + 60_000;
+          wr(OffBaseLo, w[2].base[31:0]);
+          wr(OffBaseHi, w[2].base[63:32]);
+          commit(w[2], 1'b1);
+        end
+      end
+      rd(OffActWindow, value);
+      if (value != longest_window(w[2])) $fatal(1, "window %0d", value);
+    end
+    $display("cancel checked");
+
+    // the longest window takes a frame of exactly its length less the margin
+    begin
+      GateList f;
+      // the base falls 40 ns after an event of the active list, while the executor fetches
+      f = window_list(0, 20_000, 8 * (1000 + 20) + FitMargin);
+      f.base = w[2].base + ((now_ns() + 60_000 - w[2].base) / w[2].cycle + 1) * w[2].cycle +
+          w[2].off[1] + 40;
+      load_list(f);
+      commit(f, 1'b1);
+      while (reach_cycle(f.base + 2_000) < 0) @(posedge clk);
+      traffic   = 1'b0;
+      focus_len = 1000;
+      run(25_000);
+      focus_len = 0;
+      traffic   = 1'b1;
+      if (first_fits == 0) $fatal(1, "no frame tried at the opening of the longest window");
+    end
+
+    // a short cycle far from its base
+    begin
+      GateList e;
+      e = make_list(now_ns() + 60_000, 2_000, '{0, 1000}, '{1, 0}, '{0, 1});
+      load_list(e);
+      commit(e, 1'b1);
+      while (reach_cycle(e.base + 2_000) < 0) @(posedge clk);
+      for (int i = 0; i < 8; i++) begin
+        run(600);
+        step_to_ns(e.base + ((64'hFFFF_FFFF_0000_0000 - e.base) / e.cycle - rnd(64'h1_0000_0000
+                   )) * e.cycle + e.off[i%2] - longint'(i >= 4));
+      end
+      run(1000);
+    end
+    $display("short cycle far from its base done");
+
+    if (handovers != 11) $fatal(1, "%0d handovers, expected 11", handovers);
+    if (commits_in_flight < 2)
+      $fatal(1, "only %0d commits met a step in flight", commits_in_flight);
+    if (cancels_taken != 4 || cancels_refused != 3) begin
+      $fatal(1, "cancels taken %0d refused %0d", cancels_taken, cancels_refused);
+    end
     if (schedule_cycles < 1000) $fatal(1, "only %0d schedule cycles", schedule_cycles);
     if (fits_seen == 0 || never_seen == 0 || frames_started == 0) begin
       $fatal(1, "guard band not exercised: fits %0d never %0d frames %0d", fits_seen, never_seen,
@@ -762,6 +1094,10 @@ module tb_mtm_gate;
              schedule_cycles, checks_gate, checks_fits);
     $display("steps %0d, best-effort frames %0d, fits %0d, never fits %0d", steps_done,
              frames_started, fits_seen, never_seen);
+    $display("commits with a step in flight %0d, cancels %0d taken %0d refused", commits_in_flight,
+             cancels_taken, cancels_refused);
+    $display("openings of the longest window taking the frame %0d, resolver worst case %0d cycles",
+             first_fits, resolve_worst);
     $display("PASS");
     $finish;
   end
