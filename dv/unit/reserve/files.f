@@ -1,0 +1,7 @@
+rtl/mtm_pkg.sv
+rtl/mtm_reserve_age.sv
+rtl/mtm_reserve_sched.sv
+rtl/mtm_reserve_be.sv
+rtl/mtm_reserve_arb.sv
+rtl/mtm_reserve.sv
+dv/unit/reserve/tb_mtm_reserve.sv

@@ -1,0 +1,390 @@
+`include "mtm_assert.svh"
+
+module mtm_reserve
+  import mtm_pkg::*;
+(
+    input  logic                           clk_i,
+    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  sched_rsv_req_t [ NumPorts-1:0] sched_rsv_req_i,
+    output sched_rsv_rsp_t [ NumPorts-1:0] sched_rsv_rsp_o,
+    input  be_rsv_req_t    [ NumPorts-1:0] be_rsv_req_i,
+    output logic           [ NumPorts-1:0] be_rsv_ack_o,
+    output be_rsv_rsp_t    [ NumPorts-1:0] be_rsv_rsp_o,
+    input  wr_req_t        [ NumPorts-1:0] wr_req_i,
+    output logic           [ NumPorts-1:0] wr_gnt_o,
+    output bank_cmd_t      [ NumPorts-1:0] wr_cmd_o,
+    input  logic           [ NumBanks-1:0] rd_busy_i,
+    output vpos_t          [NumQueues-1:0] frontier_o,
+    output vpos_t          [NumQueues-1:0] rsv_ptr_o,
+    output head_status_t   [ NumPorts-1:0] head_status_o,
+    input  vpos_t          [NumQueues-1:0] release_i
+);
+
+  localparam age_t AgeMax = '1;
+
+  // context state, indexed by ctx_of()
+  logic      [NumContexts-1:0]                  active_d;
+  logic      [NumContexts-1:0]                  active_q;
+  logic      [NumContexts-1:0]                  done_d;
+  logic      [NumContexts-1:0]                  done_q;
+  port_t     [NumContexts-1:0]                  dest_d;
+  port_t     [NumContexts-1:0]                  dest_q;
+  vpos_t     [NumContexts-1:0]                  base_d;
+  vpos_t     [NumContexts-1:0]                  base_q;
+  vpos_t     [NumContexts-1:0]                  next_d;
+  vpos_t     [NumContexts-1:0]                  next_q;
+  vpos_t     [NumContexts-1:0]                  end_d;
+  vpos_t     [NumContexts-1:0]                  end_q;
+
+  // scheduled contexts only, indexed by ingress port
+  header_t   [   NumPorts-1:0]                  final_hdr_d;
+  header_t   [   NumPorts-1:0]                  final_hdr_q;
+  age_t      [   NumPorts-1:0]                  age_d;
+  age_t      [   NumPorts-1:0]                  age_q;
+
+  vpos_t     [  NumQueues-1:0]                  rsv_ptr_d;
+  vpos_t     [  NumQueues-1:0]                  rsv_ptr_q;
+
+  logic      [NumContexts-1:0][NumContexts-1:0] older;
+  logic      [NumContexts-1:0]                  created;
+  port_t     [NumContexts-1:0]                  created_dest;
+  vpos_t     [NumContexts-1:0]                  created_base;
+  vpos_t     [NumContexts-1:0]                  created_end;
+
+  // scheduled reservation
+  logic      [   NumPorts-1:0]                  sched_free;
+  vpos_t     [   NumPorts-1:0]                  sched_rsv_ptr;
+  vpos_t     [   NumPorts-1:0]                  sched_release;
+  logic      [   NumPorts-1:0]                  sched_accept;
+  vpos_t     [   NumPorts-1:0]                  sched_base;
+  vpos_t     [   NumPorts-1:0]                  sched_rsv_ptr_next;
+
+  // best-effort reservation
+  vpos_t     [   NumPorts-1:0]                  be_rsv_ptr;
+  vpos_t     [   NumPorts-1:0]                  be_release;
+  logic                                         be_commit;
+  port_t                                        be_commit_port;
+  port_t                                        be_commit_dest;
+  vpos_t                                        be_commit_base;
+  vpos_t                                        be_commit_end;
+
+  // writes
+  ctx_t      [   NumPorts-1:0]                  wr_ctx;
+  queue_t    [   NumPorts-1:0]                  wr_queue;
+  vpos_t     [   NumPorts-1:0]                  wr_vpos;
+  bank_cmd_t [   NumPorts-1:0]                  wr_place;
+  logic      [   NumPorts-1:0]                  wr_live;
+  bank_t     [   NumPorts-1:0]                  wr_bank;
+  logic      [   NumPorts-1:0][   NumPorts-1:0] wr_older;
+  logic      [   NumPorts-1:0]                  wr_grant;
+  logic      [NumContexts-1:0]                  ctx_grant;
+
+  // frontier and head writer
+  logic      [NumContexts-1:0]                  oldest;
+  logic      [  NumQueues-1:0]                  has_writer;
+  vpos_t     [  NumQueues-1:0]                  writer_next;
+  vpos_t     [  NumQueues-1:0]                  writer_base;
+
+  function automatic class_e class_of(int unsigned ctx);
+    return (ctx >= NumPorts) ? ClassScheduled : ClassBestEffort;
+  endfunction
+
+  function automatic port_t port_of(int unsigned ctx);
+    return port_t'(ctx % NumPorts);
+  endfunction
+
+  // word placement in the fixed segment
+  function automatic bank_cmd_t place(queue_t queue, vpos_t vpos);
+    bank_cmd_t cmd;
+    cmd.en   = 1'b1;
+    cmd.bank = fixed_bank(queue, vpos);
+    cmd.row  = fixed_row(vpos);
+    return cmd;
+  endfunction
+
+  // reservation paths
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      sched_free[p] = !active_q[ctx_of(ClassScheduled, port_t'(p))] ||
+          done_q[ctx_of(ClassScheduled, port_t'(p))];
+      sched_rsv_ptr[p] = rsv_ptr_q[queue_of(ClassScheduled, port_t'(p))];
+      sched_release[p] = release_i[queue_of(ClassScheduled, port_t'(p))];
+      be_rsv_ptr[p] = rsv_ptr_q[queue_of(ClassBestEffort, port_t'(p))];
+      be_release[p] = release_i[queue_of(ClassBestEffort, port_t'(p))];
+    end
+  end
+
+  mtm_reserve_sched u_sched (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sched_rsv_req_i(sched_rsv_req_i),
+      .sched_rsv_rsp_o(sched_rsv_rsp_o),
+      .ctx_free_i     (sched_free),
+      .rsv_ptr_i      (sched_rsv_ptr),
+      .release_i      (sched_release),
+      .accept_o       (sched_accept),
+      .base_o         (sched_base),
+      .rsv_ptr_o      (sched_rsv_ptr_next)
+  );
+
+  mtm_reserve_be u_be (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .be_rsv_req_i (be_rsv_req_i),
+      .be_rsv_ack_o (be_rsv_ack_o),
+      .be_rsv_rsp_o (be_rsv_rsp_o),
+      .rsv_ptr_i    (be_rsv_ptr),
+      .release_i    (be_release),
+      .commit_o     (be_commit),
+      .commit_port_o(be_commit_port),
+      .commit_dest_o(be_commit_dest),
+      .commit_base_o(be_commit_base),
+      .commit_end_o (be_commit_end)
+  );
+
+  // new contexts and pointers
+  always_comb begin
+    created = '0;
+    created_dest = '0;
+    created_base = '0;
+    created_end = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      created[ctx_of(ClassScheduled, port_t'(p))] = sched_accept[p];
+      created_dest[ctx_of(ClassScheduled, port_t'(p))] = sched_rsv_req_i[p].dest;
+      created_base[ctx_of(ClassScheduled, port_t'(p))] = sched_base[p];
+      created_end[ctx_of(ClassScheduled, port_t'(p))] = sched_base[p] +
+          vpos_t'(sched_rsv_req_i[p].words);
+      created[ctx_of(ClassBestEffort, port_t'(p))] = be_commit && be_commit_port == port_t'(p);
+      created_dest[ctx_of(ClassBestEffort, port_t'(p))] = be_commit_dest;
+      created_base[ctx_of(ClassBestEffort, port_t'(p))] = be_commit_base;
+      created_end[ctx_of(ClassBestEffort, port_t'(p))] = be_commit_end;
+    end
+
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      rsv_ptr_d[queue_of(ClassScheduled, port_t'(d))] = sched_rsv_ptr_next[d];
+      if (be_commit && be_commit_dest == port_t'(d)) begin
+        rsv_ptr_d[queue_of(ClassBestEffort, port_t'(d))] = be_commit_end;
+      end else begin
+        rsv_ptr_d[queue_of(ClassBestEffort, port_t'(d))] =
+            rsv_ptr_q[queue_of(ClassBestEffort, port_t'(d))];
+      end
+    end
+  end
+
+  mtm_reserve_age u_age (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .new_i  (created),
+      .older_o(older)
+  );
+
+  // write requests
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      wr_ctx[p] = ctx_of(wr_req_i[p].cls, port_t'(p));
+      wr_queue[p] = queue_of(wr_req_i[p].cls, dest_q[wr_ctx[p]]);
+      wr_vpos[p] = wr_req_i[p].rewrite ? base_q[wr_ctx[p]] : next_q[wr_ctx[p]];
+      wr_live[p] = wr_req_i[p].valid && active_q[wr_ctx[p]] && !done_q[wr_ctx[p]] &&
+          (wr_req_i[p].rewrite || next_q[wr_ctx[p]] != end_q[wr_ctx[p]]);
+      wr_place[p] = place(wr_queue[p], wr_vpos[p]);
+      wr_bank[p] = wr_place[p].bank;
+    end
+
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        wr_older[o][p] = older[wr_ctx[o]][wr_ctx[p]];
+      end
+    end
+  end
+
+  mtm_reserve_arb u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .live_i   (wr_live),
+      .bank_i   (wr_bank),
+      .older_i  (wr_older),
+      .rd_busy_i(rd_busy_i),
+      .grant_o  (wr_grant)
+  );
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      wr_cmd_o[p] = wr_grant[p] ? wr_place[p] : '0;
+    end
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      ctx_grant[c] = wr_grant[port_of(c)] && wr_req_i[port_of(c)].cls == class_of(c);
+    end
+  end
+
+  assign wr_gnt_o = wr_grant;
+
+  // context update
+  always_comb begin
+    active_d = active_q;
+    done_d = done_q;
+    dest_d = dest_q;
+    base_d = base_q;
+    next_d = next_q;
+    end_d = end_q;
+    final_hdr_d = final_hdr_q;
+    age_d = age_q;
+
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      if (done_q[c]) begin
+        active_d[c] = 1'b0;
+        done_d[c]   = 1'b0;
+      end
+
+      if (ctx_grant[c]) begin
+        // the done cycle shows the whole reservation as written, so an egress that finishes the
+        // frame in that cycle never releases past the frontier
+        if (wr_req_i[port_of(c)].rewrite) begin
+          done_d[c] = 1'b1;
+          next_d[c] = end_q[c];
+        end else begin
+          next_d[c] = next_q[c] + vpos_t'(1);
+          if (class_of(c) == ClassBestEffort && wr_req_i[port_of(c)].last) begin
+            active_d[c] = 1'b0;
+          end
+        end
+      end
+
+      if (created[c]) begin
+        active_d[c] = 1'b1;
+        done_d[c] = 1'b0;
+        dest_d[c] = created_dest[c];
+        base_d[c] = created_base[c];
+        next_d[c] = created_base[c];
+        end_d[c] = created_end[c];
+      end
+    end
+
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (ctx_grant[ctx_of(ClassScheduled, port_t'(p))] && wr_req_i[p].rewrite) begin
+        final_hdr_d[p] = header_t'(wr_req_i[p].data);
+      end
+      if (created[ctx_of(ClassScheduled, port_t'(p))]) begin
+        age_d[p] = '0;
+      end else if (active_q[ctx_of(ClassScheduled, port_t'(p))] && age_q[p] != AgeMax) begin
+        age_d[p] = age_q[p] + age_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+      done_q <= '0;
+      dest_q <= '0;
+      base_q <= '0;
+      next_q <= '0;
+      end_q <= '0;
+      final_hdr_q <= '0;
+      age_q <= '0;
+      rsv_ptr_q <= '0;
+    end else begin
+      active_q <= active_d;
+      done_q <= done_d;
+      dest_q <= dest_d;
+      base_q <= base_d;
+      next_q <= next_d;
+      end_q <= end_d;
+      final_hdr_q <= final_hdr_d;
+      age_q <= age_d;
+      rsv_ptr_q <= rsv_ptr_d;
+    end
+  end
+
+  // oldest outstanding context of each queue
+  always_comb begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      oldest[c] = active_q[c];
+      for (int unsigned o = 0; o < NumContexts; o++) begin
+        if (o != c && class_of(
+                o
+            ) == class_of(
+                c
+            ) && active_q[o] && dest_q[o] == dest_q[c] && older[o][c]) begin
+          oldest[c] = 1'b0;
+        end
+      end
+    end
+
+    has_writer  = '0;
+    writer_next = '0;
+    writer_base = '0;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      for (int unsigned d = 0; d < NumPorts; d++) begin
+        if (oldest[c] && dest_q[c] == port_t'(d)) begin
+          has_writer[queue_of(class_of(c), port_t'(d))] = 1'b1;
+          writer_next[queue_of(class_of(c), port_t'(d))] |= next_q[c];
+          writer_base[queue_of(class_of(c), port_t'(d))] |= base_q[c];
+        end
+      end
+    end
+
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      frontier_o[q] = has_writer[q] ? writer_next[q] : rsv_ptr_q[q];
+    end
+  end
+
+  // head writer of each scheduled queue
+  always_comb begin
+    head_status_o = '0;
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (oldest[ctx_of(
+                ClassScheduled, port_t'(p)
+            )] && dest_q[ctx_of(
+                ClassScheduled, port_t'(p)
+            )] == port_t'(d)) begin
+          head_status_o[d].valid = 1'b1;
+          head_status_o[d].base |= base_q[ctx_of(ClassScheduled, port_t'(p))];
+          head_status_o[d].done |= done_q[ctx_of(ClassScheduled, port_t'(p))];
+          if (done_q[ctx_of(ClassScheduled, port_t'(p))]) begin
+            head_status_o[d].final_hdr |= final_hdr_q[p];
+          end
+          head_status_o[d].age |= age_q[p];
+        end
+      end
+    end
+  end
+
+  assign rsv_ptr_o = rsv_ptr_q;
+
+  // assertions
+  `MTM_ASSERT_KNOWN(GrantKnown, wr_gnt_o)
+  `MTM_ASSERT_KNOWN(AckKnown, be_rsv_ack_o)
+  `MTM_ASSERT_KNOWN(FrontierKnown, frontier_o)
+  `MTM_ASSERT(NewBestEffortContextFree, be_commit |-> !active_q[ctx_of(ClassBestEffort,
+                                                                       be_commit_port)])
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_check_port
+    `MTM_ASSERT(GrantOnlyActive,
+                wr_gnt_o[p] |-> wr_req_i[p].valid && active_q[wr_ctx[p]] && !done_q[wr_ctx[p]])
+    `MTM_ASSERT(WriteInsideReservation,
+                wr_req_i[p].valid && active_q[wr_ctx[p]] && !done_q[wr_ctx[p]] &&
+                !wr_req_i[p].rewrite |-> next_q[wr_ctx[p]] != end_q[wr_ctx[p]])
+    `MTM_ASSERT(NoBestEffortRewrite,
+                wr_req_i[p].valid && wr_req_i[p].cls == ClassBestEffort |-> !wr_req_i[p].rewrite)
+    `MTM_ASSERT(WriteFromReleaseOn,
+                wr_gnt_o[p] |->
+                vpos_t'(wr_vpos[p] - release_i[wr_queue[p]]) <
+                vpos_t'(rsv_ptr_q[wr_queue[p]] - release_i[wr_queue[p]]))
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : gen_check_queue
+    `MTM_ASSERT(RoomNeverNegative, vpos_t'(rsv_ptr_q[q] - release_i[q]) <= vpos_t'(SegWords))
+    `MTM_ASSERT(FrontierNotPastRsvPtr,
+                vpos_t'(rsv_ptr_q[q] - frontier_o[q]) <= vpos_t'(rsv_ptr_q[q] - release_i[q]))
+    `MTM_ASSERT(ReleaseNotPastFrontier,
+                vpos_t'(frontier_o[q] - release_i[q]) <= vpos_t'(rsv_ptr_q[q] - release_i[q]))
+    `MTM_ASSERT(ReleaseNotPastWriter,
+                has_writer[q] |->
+                vpos_t'(writer_base[q] - release_i[q]) <= vpos_t'(rsv_ptr_q[q] - release_i[q]))
+  end
+
+endmodule
