@@ -1,0 +1,11 @@
+`verilator_config
+
+// the package serves every build, so each build leaves some of its parameters unused
+lint_off -rule UNUSEDPARAM -file "*/mtm_pkg.sv"
+
+// the synchronized reset drives asynchronous resets and, through the assertion macros, disable iff
+lint_off -rule SYNCASYNCNET -file "*/mtm_reset_sync.sv"
+
+// write grants return to the ingress ports, whose requests come from flops; the vector is only
+// shared between ports, which Verilator reports as circular before splitting it
+lint_off -rule UNOPTFLAT -file "*/mtm_ingress.sv" -match "*wr_gnt_i*"
