@@ -1,0 +1,42 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD_DIR ?= build
+RTL_LARGE := rtl/mtm_large.f
+RTL_SMALL := rtl/mtm_small.f
+RTL_FORMAL := rtl/mtm_formal.f
+PDK_ROOT ?= /opt/pdk
+SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
+
+.PHONY: all lint test elab model clean
+
+all: lint test elab
+
+# lint: verilator -Wall and slang on each shipped build
+lint:
+	$(VERILATOR_LINT) -f $(RTL_LARGE) --top-module mtm_top
+	$(VERILATOR_LINT) -f $(RTL_SMALL) --top-module mtm_top
+	for top in mtm_reserve mtm_bankarray mtm_egress; do \
+	  $(VERILATOR_LINT) -f $(RTL_FORMAL) --top-module $$top || exit 1; \
+	  slang -Irtl -f $(RTL_FORMAL) --top $$top || exit 1; \
+	done
+	slang -Irtl -f $(RTL_LARGE) --top mtm_top
+	slang -Irtl -f $(RTL_SMALL) --top mtm_top
+
+# test: self-checking unit and top-level tests
+test:
+	python3 dv/run_tests.py
+
+# elab: yosys reads the whole design, no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD_DIR)/elab
+	SRAM_LIB=$(SRAM_LIB) yosys -q -l $(BUILD_DIR)/elab/large.log -c syn/elab.tcl -- large
+	SRAM_LIB=$(SRAM_LIB) yosys -q -l $(BUILD_DIR)/elab/small.log -c syn/elab.tcl -- small
+
+# model: Murphi protocol models, outside CI
+model:
+	$(MAKE) -C dv/model BUILD_DIR=$(abspath $(BUILD_DIR))/model
+
+clean:
+	rm -rf $(BUILD_DIR)
