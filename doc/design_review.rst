@@ -130,6 +130,70 @@ Findings on the first plan
        limit stated.
      - Not built yet (multicast ring).
 
+Second review of the first plan
+-------------------------------
+
+A second reading of the first plan and the requirements found five more cases.
+Each held for the plan as it then stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - A cut-through frame is still being read when short frames from other
+       ports fill its scheduled queue behind it. Room counted from the oldest
+       unread word lets a new frame take the first words of the segment, and
+       the old frame's header rewrite then lands on the new frame's header.
+     - high
+     - The release position of a queue is the header of the frame being
+       read, and it passes a scheduled frame only after the frame's final
+       header has been written.
+     - Top-level test ``review`` (case f), Murphi counterexample C2.
+   * - 14
+     - A legal 1522-byte best-effort frame is longer than every open window of
+       its port's gate list. The guard band refuses it forever, the port's
+       best-effort queue stops, and a multicast reference at its head would
+       stop the ring.
+     - high
+     - The gate holds each list's longest best-effort window, and the egress
+       drops and counts a head frame that can never fit (finding 20 sets the
+       margin).
+     - Gate unit test, top-level test ``gate_too_long``.
+   * - 15
+     - Four ports send 1000-byte scheduled frames to one output at once. All
+       are accepted, but the youngest writer falls about 225 words behind,
+       which a short cut-through FIFO cannot hold, and ingress may not stall.
+     - high
+     - Each port's cut-through FIFO holds 512 words, one maximum frame, and
+       a frame that still overflows it is truncated and marked errored.
+     - Top-level test ``review`` (case e).
+   * - 16
+     - The active list keeps best effort open while a waiting list that
+       starts open closes it 2 us after its handover. The guard band counted
+       the handover as a close only when the new list starts closed, so a long
+       frame could run into the new list's closed window.
+     - high
+     - While a list waits, the next close comes from the active list up to the
+       handover and from the new list after it, and the handover itself counts
+       when the new list starts closed.
+     - Gate unit test, top-level test ``gate_handover``.
+   * - 17
+     - A best-effort queue at 68% of its fixed words and holding no pool
+       segment gets a 1522-byte frame. It is below the threshold, so no
+       segment is granted, and the frame does not fit in the fixed words left,
+       so it is dropped while the whole pool is free.
+     - high
+     - A pool segment is also granted when the frame does not fit in the free
+       words of the place it would otherwise go, including the return point.
+     - Not built yet (pool segments). The rule is in the specification and
+       the case in the test plan.
+
 Findings on the changed plan
 ----------------------------
 
@@ -146,7 +210,7 @@ egress start of best effort, and the gate's guard band and shadow lists.
      - Severity
      - Fix
      - Covered by
-   * - 13
+   * - 18
      - Four ports send 1000-byte scheduled frames to one output at once. The
        youngest writer falls about 225 words behind, so its header rewrite
        lands about 300 cycles after its last beat, and the port's next
@@ -157,7 +221,7 @@ egress start of best effort, and the gate's guard band and shadow lists.
        in the cycle after the previous frame's header rewrite.
      - Ingress unit test (waiting frame), top-level test
        ``review_converge``.
-   * - 14
+   * - 19
      - A scheduled frame read into the egress FIFO while its gate is closed
        holds best effort back for the whole closed time, so the port's
        best-effort queue fills.
@@ -166,7 +230,7 @@ egress start of best effort, and the gate's guard band and shadow lists.
        pre-read for a cut-through start whose gate is closed at the start
        decision is put back and read again when the gate opens.
      - Egress unit test (put-back case), top-level test ``latency_gated``.
-   * - 15
+   * - 20
      - A best-effort frame whose wire time is within one cycle's advance of
        the longest window may never fit, because the gate time moves in steps
        of about 15.6 ns, and is never dropped either. The port hangs.
@@ -174,7 +238,7 @@ egress start of best effort, and the gate's guard band and shadow lists.
      - A frame is dropped as too long when its wire time exceeds the longest
        window less 18 ns.
      - Gate unit test, top-level test ``gate_too_long``.
-   * - 16
+   * - 21
      - A list committed with its base 1 ns after the time input closes best
        effort at the handover, while a long frame judged against the active
        list alone is still on the wire.
@@ -182,19 +246,19 @@ egress start of best effort, and the gate's guard band and shadow lists.
      - A commit is refused unless its base is at least 25,000 ns after the
        time input, two maximum wire times plus margin.
      - Gate unit test.
-   * - 17
+   * - 22
      - Steps exactly 64 cycles apart, which the step rule allows, keep a
        commit waiting for a cycle without a step in flight, so APB hangs.
      - high
      - The commit no longer waits for steps in flight.
      - Gate unit test.
-   * - 18
+   * - 23
      - A list committed far in the future blocks the shadow list until its
        handover.
      - medium
      - CONTROL gains a CANCEL bit that withdraws a pending list.
      - Gate unit test.
-   * - 19
+   * - 24
      - A best-effort frame queried in the two cycles after the previous
        frame's start is judged without that frame on the wire and can overlap
        a close.
@@ -202,21 +266,21 @@ egress start of best effort, and the gate's guard band and shadow lists.
      - The egress makes no best-effort query in the two cycles after a frame
        start, and a cut-through frame reports its reserved length.
      - Egress unit test.
-   * - 20
+   * - 25
      - Sixteen staging descriptors cover fewer minimum-size frames than the
        longest copy-out stall, so staging drops frames with half of its RAM
        free.
      - medium
      - Staging keeps 64 descriptors in a one-port 64 x 64 RAM.
      - Ingress unit test (64 minimum frames with the copy-out stalled).
-   * - 21
+   * - 26
      - An underrun defined as "no beat when the MAC asks" counts every
        cut-through frame sent to a MAC that pulls faster than line rate.
      - medium
      - Underrun is defined at the port: beat k of a frame is due 2.048 k
        cycles after its first beat.
      - Egress unit test, top-level tests with a line-rate MAC.
-   * - 22
+   * - 27
      - A frame on the wire when a step reaches the gate can end inside a
        window that the step made closed.
      - medium

@@ -271,6 +271,18 @@ frames). The release position passes a scheduled frame only after the
 frame's final header has been written, so a header rewrite never lands on a
 newer frame. A frame that does not fit is dropped and counted.
 
+Pool segments and the multicast ring
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+This version has no pool segments and no multicast ring. Every queue uses its
+fixed segment alone, and a best-effort frame with more than one destination is
+dropped and counted as with the ring off (ring_drop). When pool segments are
+added, a best-effort reservation takes a new pool segment when the queue's
+occupancy is above its threshold, and also when the frame does not fit in the
+free words of the place it would otherwise go, including the return point
+after a pool segment. A frame is dropped for lack of room only when neither
+applies or the pool has no free segment.
+
 Write path
 ^^^^^^^^^^
 
