@@ -206,10 +206,13 @@ A frame is a sequence of beats ending with ``tlast``. Every beat but the last
 carries four bytes (``tkeep`` = 1111). The last beat carries one to four bytes
 from bit 0 up (``tkeep`` = 0001, 0011, 0111 or 1111). Any other ``tkeep`` is a
 bad-tkeep error. The frame length counts every byte of the frame including its
-FCS, as the MAC delivers it. A frame shorter than 64 bytes is a runt, and a
+FCS, as the MAC delivers it, and four bytes for a beat with an illegal
+``tkeep``. A frame shorter than 64 bytes is a runt, and a
 frame longer than 1522 bytes is oversize.
 
-The ingress never deasserts ``s_axis_tready_o`` outside reset. The egress
+The ingress never deasserts ``s_axis_tready_o`` outside reset and takes a
+beat in every cycle offered, but its budgets assume a MAC that delivers at most
+line rate on average (one word every 2.048 cycles). The egress
 holds ``m_axis_tvalid_o`` and the beat stable until the MAC takes it. An
 egress frame has the length and bytes of the ingress frame it came from, unless
 it was truncated (see Errors).
@@ -780,7 +783,8 @@ The counters are per ingress port unless marked egress.
    * - best-effort frame with more than one destination while the ring is off
      - frame dropped
      - ring_drop
-   * - scheduled frame longer than its reservation, or whose cut-through FIFO fills
+   * - scheduled frame longer than its reservation (4 x (reserved words - 1)
+       bytes), or whose cut-through FIFO fills
      - truncated to the words that fit, last beat errored
      - truncated
    * - scheduled frame that is a runt, has bad tkeep or an FCS error
@@ -855,7 +859,8 @@ Local registers complete without wait states.
      - EGRESS_EN
      - RW
      - all ones
-     - [N-1:0] egress port enables
+     - [N-1:0] egress port enables. A cleared bit stops new frames of both
+       classes from starting, and a frame in progress completes.
    * - 0x0100 + 4s
      - STREAM[s], s = 0 to 63
      - RW
@@ -925,7 +930,8 @@ returns PSLVERR. A disabled stream may hold any length.
      -
 
 frame_in counts frames accepted by a reservation and frame_out counts frames
-sent with ``tlast``. Counters are 32 bits wide and saturate. Any write to a
+sent with ``tlast``. pool_full reads 0 in this version, which has no pool
+segments. Counters are 32 bits wide and saturate. Any write to a
 counter clears it. When a clear and an increment meet in one cycle the counter
 becomes 0 and that event is not counted.
 

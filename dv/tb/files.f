@@ -1,0 +1,5 @@
+-Idv/tb
+-Idv/tb/gate
+dv/tb/mtm_tb_pkg.sv
+dv/tb/gate/mtm_tb_gate_pkg.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,677 @@
+package mtm_tb_gate_pkg;
+
+  import mtm_pkg::*;
+  import mtm_tb_pkg::*;
+
+  localparam int GateLag = 64;
+  localparam int OrdinaryLow = 3584;
+  localparam int OrdinaryHigh = 4416;
+  localparam int HistoryDepth = 65536;
+  localparam int ListEntries = 64;
+  localparam longint WindowCap = 65535;
+
+  // gate register window
+  localparam int unsigned GateWindow = 'h8000;
+  localparam int unsigned GateStride = 'h400;
+  localparam int unsigned GateEntry = 'h000;
+  localparam int unsigned GateBaseLo = 'h100;
+  localparam int unsigned GateBaseHi = 'h104;
+  localparam int unsigned GateCycle = 'h108;
+  localparam int unsigned GateLength = 'h10C;
+  localparam int unsigned GateControl = 'h110;
+  localparam int unsigned GateStatus = 'h114;
+  localparam int unsigned GateActBaseLo = 'h118;
+  localparam int unsigned GateActBaseHi = 'h11C;
+  localparam int unsigned GateActCycle = 'h120;
+  localparam int unsigned GateActLength = 'h124;
+  localparam int unsigned GateActWindow = 'h128;
+
+  // frame marks placed in byte 1 by mtm_frame
+  localparam byte unsigned MarkSched = 8'hC5;
+  localparam byte unsigned MarkBestEffort = 8'hB5;
+
+  function automatic longint wire_ns(int length);
+    return longint'(8 * (8 + length + 12));
+  endfunction
+
+  // times compare unsigned, because the time input starts anywhere in 64 bits
+  function automatic longint max_of(longint a, longint b);
+    return ($unsigned(a) > $unsigned(b)) ? a : b;
+  endfunction
+
+  function automatic longint carry(longint free, longint now, longint prev);
+    return ($unsigned(free) > $unsigned(prev)) ? now + (free - prev) : now;
+  endfunction
+
+  class mtm_gate_list;
+    longint base;
+    longint cycle;
+    int length;
+    longint offset[ListEntries];
+    bit sched[ListEntries];
+    bit be[ListEntries];
+
+    function new(longint base);
+      this.base = base;
+      cycle = 0;
+      length = 0;
+    endfunction
+
+    function void add(longint span, bit sched_open, bit be_open);
+      offset[length] = cycle;
+      sched[length] = sched_open;
+      be[length] = be_open;
+      length++;
+      cycle += span;
+    endfunction
+
+    function longint span(int index);
+      return ((index + 1 < length) ? offset[index+1] : cycle) - offset[index];
+    endfunction
+
+    function int entry_at(longint t);
+      longint phase;
+      if (t < base) return 0;
+      phase = (t - base) % cycle;
+      for (int i = length - 1; i > 0; i--) if (phase >= offset[i]) return i;
+      return 0;
+    endfunction
+
+    // entry 0 stays in force up to the base
+    function longint entry_end(longint t);
+      longint phase;
+      int index;
+      if (t < base) return base;
+      phase = (t - base) % cycle;
+      index = entry_at(t);
+      return t - phase + ((index + 1 < length) ? offset[index+1] : cycle);
+    endfunction
+
+    function longint cycle_number(longint t);
+      if (t < base) return -1;
+      return (t - base) / cycle;
+    endfunction
+
+    function longint window();
+      longint best;
+      longint run;
+      int count;
+      best  = 0;
+      count = 0;
+      for (int i = 0; i < length; i++) count += be[i];
+      if (count == length) return WindowCap;
+      for (int i = 0; i < length; i++) begin
+        if (!be[i] || be[(i+length-1)%length]) continue;
+        run = 0;
+        for (int k = 0; k < length && be[(i+k)%length]; k++) run += span((i + k) % length);
+        if (run > best) best = run;
+      end
+      return (best > WindowCap) ? WindowCap : best;
+    endfunction
+
+    function string describe();
+      string text;
+      text = $sformatf("base %0d cycle %0d:", base, cycle);
+      for (int i = 0; i < length; i++)
+      text = {text, $sformatf(" %0d%0s%0s", offset[i], sched[i] ? "S" : "-", be[i] ? "B" : "-")};
+      return text;
+    endfunction
+  endclass
+
+  // active and waiting list as seen by one port at one moment
+  class mtm_gate_view;
+    bit enabled;
+    mtm_gate_list active;
+    mtm_gate_list pending;
+
+    function new(bit enabled, mtm_gate_list active, mtm_gate_list pending);
+      this.enabled = enabled;
+      this.active  = active;
+      this.pending = pending;
+    endfunction
+
+    function mtm_gate_list list_at(longint t);
+      if (pending != null && t >= pending.base) return pending;
+      return active;
+    endfunction
+
+    function bit sched_at(longint t);
+      mtm_gate_list list = list_at(t);
+      if (!enabled || list == null) return 1;
+      return list.sched[list.entry_at(t)];
+    endfunction
+
+    function bit be_at(longint t);
+      mtm_gate_list list = list_at(t);
+      if (!enabled || list == null) return 1;
+      return list.be[list.entry_at(t)];
+    endfunction
+
+    // first time in [from, to) with the best-effort gate closed, or -1
+    function longint first_be_close(longint from, longint to);
+      longint at;
+      longint next;
+      mtm_gate_list list;
+      if (!enabled) return -1;
+      at = from;
+      while (at < to) begin
+        list = list_at(at);
+        if (list == null) begin
+          if (pending == null || pending.base <= at) return -1;
+          at = pending.base;
+          continue;
+        end
+        if (!list.be[list.entry_at(at)]) return at;
+        next = list.entry_end(at);
+        if (pending != null && list != pending && pending.base > at && pending.base < next)
+          next = pending.base;
+        at = next;
+      end
+      return -1;
+    endfunction
+  endclass
+
+  class mtm_gate_sched_rec;
+    int unsigned id;
+    int src;
+    int dst;
+    longint first_cycle;
+    int length;
+  endclass
+
+  // per-port gate model, wire model and egress observation
+  class mtm_gate_port;
+    int port;
+    mtm_gate_view view;
+    bit sched_ring[HistoryDepth];
+    bit be_ring[HistoryDepth];
+    longint handover_cycle = -1;
+    int handovers;
+    longint cycles_seen;
+    longint last_cycle_number = -2;
+
+    // wire model
+    longint wire_free;
+    bit wire_open;
+    longint open_free;
+    longint open_tg;
+    longint carry_now[$];
+    longint carry_prev[$];
+
+    // egress frame in progress
+    bit busy;
+    longint first_valid = -1;
+    bit started;
+    longint start_cycle;
+    longint start_tg;
+    mtm_gate_view start_view;
+    bit start_sched;
+    word_t words[$];
+    int bytes;
+    longint last_end = -100000;
+    int frames;
+
+    // results
+    int be_checked;
+    int be_violations;
+    int sched_exact_open;
+    int sched_exact_closed;
+    int sched_busy;
+    int sched_boundary;
+    int sched_boundary_differs;
+    int sched_unmatched;
+    longint latency_low = 1 << 30;
+    longint latency_high = -1;
+    longint starts[int unsigned];
+    longint ends[int unsigned];
+    longint start_gate_time[int unsigned];
+
+    function new(int port);
+      this.port = port;
+      view = new(0, null, null);
+      foreach (sched_ring[i]) begin
+        sched_ring[i] = 1;
+        be_ring[i] = 1;
+      end
+    endfunction
+
+    function void commit(mtm_gate_list list);
+      view = new(1, view.active, list);
+    endfunction
+
+    function void set_enable(bit enabled);
+      view = new(enabled, view.active, view.pending);
+    endfunction
+
+    function bit sched_open_at(longint now, longint cycle);
+      if (cycle <= now - HistoryDepth || cycle > now)
+        mtm_log::error($sformatf("gate history of port %0d has no cycle %0d", port, cycle));
+      return sched_ring[cycle%HistoryDepth];
+    endfunction
+
+    function void update(longint now, bit valid, longint tg, bit step, bit prev_valid,
+                         longint tg_prev);
+      mtm_gate_list list;
+      longint number;
+      if (valid && view.pending != null && tg >= view.pending.base) begin
+        view = new(view.enabled, view.pending, null);
+        handover_cycle = now;
+        handovers++;
+      end
+      sched_ring[now%HistoryDepth] = valid ? view.sched_at(tg) : 1'b1;
+      be_ring[now%HistoryDepth] = valid ? view.be_at(tg) : 1'b1;
+
+      list = view.active;
+      if (valid && list != null) begin
+        number = list.cycle_number(tg);
+        if (number >= 0 && number != last_cycle_number) cycles_seen++;
+        last_cycle_number = number;
+      end
+
+      // busy time carried across a step
+      if (valid && step && prev_valid) begin
+        if (wire_open) begin
+          carry_now.push_back(tg);
+          carry_prev.push_back(tg_prev);
+        end else begin
+          wire_free = carry(wire_free, tg, tg_prev);
+        end
+      end
+    endfunction
+  endclass
+
+  class mtm_gate_env;
+    mtm_gate_port ports[NumPorts];
+    mtm_gate_sched_rec sched_by_id[int unsigned];
+
+    longint now = -1;
+    bit active;
+    bit in_reset = 1;
+    longint first_out = -1;
+    logic [71:0] time_in[$];
+    bit step_in[$];
+    longint gate_steps[$];
+
+    // ingress frames in progress
+    bit in_frame[NumPorts];
+    longint in_first[NumPorts];
+    ing_user_t in_user[NumPorts];
+    word_t in_word0[NumPorts];
+    int in_beats[NumPorts];
+    mtm_gate_sched_rec in_rec[NumPorts];
+
+    int late_count[longint];
+    int be_margin;
+    bit check_sched = 1;
+    bit check_be = 1;
+    int boundary_notes;
+
+    function new();
+      for (int p = 0; p < NumPorts; p++) begin
+        ports[p] = new(p);
+        in_frame[p] = 0;
+      end
+
+      // widens the checked wire time, to show that the check can fire
+      be_margin = 0;
+      void'($value$plusargs("gate_be_margin=%d", be_margin));
+    endfunction
+
+    function bit gate_valid(longint cycle);
+      return first_out >= 0 && cycle - GateLag >= first_out && cycle < time_in.size() + GateLag;
+    endfunction
+
+    function longint gate_ns(longint cycle);
+      return longint'(time_in[cycle-GateLag][71:8]);
+    endfunction
+
+    function bit gate_step(longint cycle);
+      return step_in[cycle-GateLag];
+    endfunction
+
+    // time input of a past cycle in ns
+    function longint input_ns(longint cycle);
+      return longint'(time_in[cycle][71:8]);
+    endfunction
+
+    function void sample (
+        bit rst_n, logic [63:0] time_ns, logic [7:0] time_frac, logic [NumPorts-1:0] s_tvalid,
+        logic [NumPorts-1:0] s_tready, word_t [NumPorts-1:0] s_tdata, keep_t [NumPorts-1:0] s_tkeep,
+        logic [NumPorts-1:0] s_tlast, ing_user_t [NumPorts-1:0] s_tuser,
+        logic [NumPorts-1:0] m_tvalid, logic [NumPorts-1:0] m_tready, word_t [NumPorts-1:0] m_tdata,
+        keep_t [NumPorts-1:0] m_tkeep, logic [NumPorts-1:0] m_tlast);
+      logic [71:0] value;
+      logic [71:0] advance;
+      bit step;
+      bit valid;
+      longint tg;
+      longint tg_prev;
+
+      now++;
+      value = {time_ns, time_frac};
+
+      // time history and steps
+      if (!rst_n) begin
+        in_reset = 1;
+        step = 1;
+      end else if (in_reset) begin
+        in_reset = 0;
+        if (first_out < 0) first_out = now;
+        step = 1;
+      end else begin
+        advance = value - time_in[now-1];
+        step = advance < 72'(OrdinaryLow) || advance > 72'(OrdinaryHigh);
+      end
+      time_in.push_back(value);
+      step_in.push_back(step);
+      if (step && rst_n && now > first_out) gate_steps.push_back(now + GateLag);
+
+      valid = gate_valid(now);
+      tg = valid ? gate_ns(now) : 0;
+      tg_prev = gate_valid(now - 1) ? gate_ns(now - 1) : 0;
+      for (int p = 0; p < NumPorts; p++)
+      ports[p].update(now, valid, tg, valid && gate_step(now), gate_valid(now - 1), tg_prev);
+
+      if (!active || !rst_n) return;
+
+      for (int p = 0; p < NumPorts; p++) begin
+        ingress_beat(p, s_tvalid[p] && s_tready[p], s_tdata[p], s_tlast[p], s_tuser[p]);
+        egress_beat(p, m_tvalid[p], m_tready[p], m_tdata[p], m_tkeep[p], m_tlast[p], valid, tg);
+      end
+    endfunction
+
+    function void ingress_beat(int p, bit beat, word_t data, bit last, ing_user_t user);
+      mtm_gate_sched_rec rec;
+      if (!beat) return;
+      if (!in_frame[p]) begin
+        in_frame[p] = 1;
+        in_first[p] = now;
+        in_user[p]  = user;
+        in_word0[p] = data;
+        in_beats[p] = 0;
+      end
+      in_beats[p]++;
+      if (in_beats[p] == 2 && in_user[p].cls == ClassScheduled && $countones(
+              in_user[p].dest
+          ) == 1) begin
+        rec = new();
+        rec.id = {data[15:0], in_word0[p][31:16]};
+        rec.src = p;
+        rec.first_cycle = in_first[p];
+        for (int d = 0; d < NumPorts; d++) if (in_user[p].dest[d]) rec.dst = d;
+        sched_by_id[rec.id] = rec;
+      end
+      if (last) in_frame[p] = 0;
+    endfunction
+
+    function void egress_beat(int p, bit tvalid, bit tready, word_t data, keep_t keep, bit last,
+                              bit valid, longint tg);
+      mtm_gate_port g = ports[p];
+
+      // first beat presented
+      if (tvalid && !g.started) begin
+        g.started = 1;
+        g.start_cycle = now;
+        g.start_tg = tg;
+        g.start_view = g.view;
+        g.start_sched = data[15:8] == MarkSched;
+        g.words.delete();
+        g.bytes = 0;
+        if (valid) begin
+          g.wire_open = 1;
+          g.open_free = g.wire_free;
+          g.open_tg   = tg;
+          g.carry_now.delete();
+          g.carry_prev.delete();
+        end
+      end
+      if (!(tvalid && tready)) return;
+      g.words.push_back(data);
+      g.bytes += $countones(keep);
+      if (!last) return;
+
+      g.started = 0;
+      g.frames++;
+      frame_done(g);
+      g.last_end = now;
+    endfunction
+
+    function void frame_done(mtm_gate_port g);
+      longint free;
+      longint wire_start;
+      longint wire_end;
+      longint close;
+      int unsigned id;
+
+      id = (g.words.size() >= 2) ? {g.words[1][15:0], g.words[0][31:16]} : 0;
+      g.starts[id] = g.start_cycle;
+      g.ends[id] = now;
+      g.start_gate_time[id] = g.start_tg;
+
+      // wire time, with the steps seen while the length was unknown
+      if (g.wire_open) begin
+        free = max_of(g.open_free, g.open_tg) + wire_ns(g.bytes);
+        foreach (g.carry_now[i]) free = carry(free, g.carry_now[i], g.carry_prev[i]);
+        g.wire_free = free;
+        g.wire_open = 0;
+      end
+
+      // best effort against the schedule of its first cycle
+      if (!g.start_sched && check_be && gate_valid(g.start_cycle) && g.start_view.enabled) begin
+        wire_start = max_of(g.open_free, g.start_tg);
+        wire_end = wire_start + wire_ns(g.bytes) + be_margin;
+        close = g.start_view.first_be_close(g.start_tg, wire_end);
+        g.be_checked++;
+        if (close >= 0) begin
+          g.be_violations++;
+          mtm_log::error($sformatf(
+                         "port %0d best-effort frame %0d (%0d bytes) first beat in cycle %0d at gate time %0d occupies the wire from %0d to %0d, the best-effort gate is closed at %0d",
+                         g.port,
+                         id,
+                         g.bytes,
+                         g.start_cycle,
+                         g.start_tg,
+                         wire_start,
+                         wire_end,
+                         close
+                         ));
+        end
+      end
+
+      if (g.start_sched && check_sched) sched_done(g, id);
+    endfunction
+
+    // a scheduled frame starts in the cycle after the first cycle, from c0 + 10 on, with its
+    // gate open, unless the egress is still busy
+    function void sched_done(mtm_gate_port g, int unsigned id);
+      mtm_gate_sched_rec rec;
+      longint decide;
+      longint predicted;
+      longint start;
+      longint free_from;
+      bit open_at_decide;
+      bit boundary;
+
+      if (!sched_by_id.exists(id)) begin
+        g.sched_unmatched++;
+        mtm_log::error($sformatf(
+                       "port %0d sent a scheduled frame %0d never seen at an ingress", g.port, id));
+        return;
+      end
+      rec = sched_by_id[id];
+      sched_by_id.delete(id);
+      start  = g.start_cycle;
+
+      // the gate opens
+      decide = rec.first_cycle + CtLatency - 1;
+      while (decide < start && !g.sched_open_at(now, decide)) decide++;
+      predicted = decide + 1;
+      open_at_decide = g.sched_open_at(now, rec.first_cycle + CtLatency - 1);
+
+      if (!g.sched_open_at(now, start - 1)) begin
+        mtm_log::error($sformatf(
+                       "port %0d scheduled frame %0d (first ingress beat %0d) presented in cycle %0d, the scheduled gate was closed in cycle %0d",
+                       g.port,
+                       id,
+                       rec.first_cycle,
+                       start,
+                       start - 1
+                       ));
+        return;
+      end
+
+      // gate change near the cut-through start
+      boundary = 0;
+      for (longint c = rec.first_cycle; c <= rec.first_cycle + CtLatency + 1; c++)
+      if (g.sched_open_at(now, c) != open_at_decide) boundary = 1;
+
+      if (g.last_end >= predicted - 8) begin
+        // busy egress, the frame must follow as soon as the egress and the gate allow
+        g.sched_busy++;
+        free_from = max_of(predicted, g.last_end + 1);
+        while (free_from < start && !g.sched_open_at(now, free_from - 1)) free_from++;
+        if (start < predicted || start > free_from + 16)
+          mtm_log::error($sformatf(
+                         "port %0d scheduled frame %0d (first ingress beat %0d) behind a busy egress presented in cycle %0d, expected from %0d to %0d",
+                         g.port,
+                         id,
+                         rec.first_cycle,
+                         start,
+                         predicted,
+                         free_from + 16
+                         ));
+        return;
+      end
+
+      if (boundary) begin
+        g.sched_boundary++;
+        if (start != predicted) begin
+          g.sched_boundary_differs++;
+          if (boundary_notes++ < 20)
+            mtm_log::info($sformatf(
+                          "port %0d scheduled frame %0d with a gate change near its start: first ingress beat %0d, presented %0d, model %0d",
+                          g.port,
+                          id,
+                          rec.first_cycle,
+                          start,
+                          predicted
+                          ));
+        end
+        return;
+      end
+
+      if (open_at_decide) begin
+        g.sched_exact_open++;
+        if (start - rec.first_cycle < g.latency_low) g.latency_low = start - rec.first_cycle;
+        if (start - rec.first_cycle > g.latency_high) g.latency_high = start - rec.first_cycle;
+      end else begin
+        g.sched_exact_closed++;
+      end
+      if (start != predicted) begin
+        if (late_count.exists(start - predicted)) late_count[start-predicted]++;
+        else late_count[start-predicted] = 1;
+      end
+      if (start != predicted)
+        mtm_log::error($sformatf(
+                       "port %0d scheduled frame %0d first ingress beat %0d, gate %0s at c0 + %0d: presented in cycle %0d, expected %0d (gate open from cycle %0d, last step at the gate %0d)",
+                       g.port,
+                       id,
+                       rec.first_cycle,
+                       open_at_decide ? "open" : "closed",
+                       CtLatency - 1,
+                       start,
+                       predicted,
+                       decide,
+                       last_step_before(
+                           start
+                       )
+                       ));
+    endfunction
+
+    function longint last_step_before(longint cycle);
+      for (int i = gate_steps.size() - 1; i >= 0; i--)
+      if (gate_steps[i] <= cycle) return gate_steps[i];
+      return -1;
+    endfunction
+
+    function void summary(output int exact_open, output int exact_closed, output int busy,
+                          output int boundary, output int be_checked);
+      exact_open = 0;
+      exact_closed = 0;
+      busy = 0;
+      boundary = 0;
+      be_checked = 0;
+      foreach (ports[p]) begin
+        exact_open += ports[p].sched_exact_open;
+        exact_closed += ports[p].sched_exact_closed;
+        busy += ports[p].sched_busy;
+        boundary += ports[p].sched_boundary;
+        be_checked += ports[p].be_checked;
+      end
+    endfunction
+  endclass
+
+  // time input with rate corrections and steps
+  class mtm_gate_timebase extends mtm_timebase;
+    bit vary;
+    int advance = 4000;
+    int hold;
+    int low = 3840;
+    int high = 4160;
+    int hold_min = 20;
+    int hold_max = 60;
+    bit jump_pending;
+    logic [71:0] jump_value;
+    longint step_pending_ns;
+    bit delta_pending;
+    longint last_step = -1000000;
+    logic [71:0] last_value;
+    int forward;
+    int backward;
+
+    function new(bit vary, int advance);
+      this.vary = vary;
+      this.advance = advance;
+      hold = 0;
+    endfunction
+
+    function void jump(logic [71:0] value);
+      jump_value   = value;
+      jump_pending = 1;
+    endfunction
+
+    function void step_by(longint delta_ns);
+      step_pending_ns = delta_ns;
+      delta_pending   = 1;
+    endfunction
+
+    function bit idle();
+      return !jump_pending && !delta_pending;
+    endfunction
+
+    virtual function logic [71:0] next(longint now, logic [71:0] current);
+      logic [71:0] value;
+      if (vary) begin
+        if (hold <= 0) begin
+          advance = $urandom_range(low, high);
+          hold = $urandom_range(hold_min, hold_max);
+        end
+        hold--;
+      end
+      value = current + 72'(advance);
+      if (jump_pending || delta_pending) begin
+        if (now - last_step < 64) mtm_log::error("time steps less than 64 cycles apart");
+        if (jump_pending) value = jump_value;
+        else value = current + 72'(advance) + {64'(step_pending_ns), 8'h0};
+        if (value > current) forward++;
+        else backward++;
+        jump_pending = 0;
+        delta_pending = 0;
+        last_step = now;
+      end
+      last_value = value;
+      return value;
+    endfunction
+  endclass
+
+endpackage

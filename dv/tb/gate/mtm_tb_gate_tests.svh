@@ -1,0 +1,796 @@
+  import mtm_tb_gate_pkg::*;
+
+  mtm_gate_env gate;
+  mtm_gate_timebase gate_time;
+
+  initial begin
+    string name;
+    if ($value$plusargs("test=%s", name) && (name.substr(0, 4) == "gate_" ||
+                                             name == "latency_gated"))
+      gate = new();
+  end
+
+  always @(posedge clk) begin
+    if (gate != null)
+      gate.sample(rst_ni, time_ns, time_frac, s_axis_tvalid, s_axis_tready, s_axis_tdata,
+                  s_axis_tkeep, s_axis_tlast, s_axis_tuser, m_axis_tvalid, m_axis_tready,
+                  m_axis_tdata, m_axis_tkeep, m_axis_tlast);
+  end
+
+  // register access to a port window
+
+  task automatic gate_access(input bit write, input int port, input int unsigned offset,
+                             input word_t wdata, output word_t rdata, output bit slverr);
+    mtm_apb_txn txn = new();
+    txn.write = write;
+    txn.addr = GateWindow + GateStride * port + offset;
+    txn.wdata = wdata;
+    txn.check = 0;
+    env.apb.queue.push_back(txn);
+    while (!txn.done) @(posedge clk);
+    rdata  = txn.rdata;
+    slverr = txn.slverr;
+  endtask
+
+  task automatic gate_write(int port, int unsigned offset, word_t data);
+    word_t rdata;
+    bit slverr;
+    gate_access(1'b1, port, offset, data, rdata, slverr);
+    if (slverr)
+      mtm_log::error($sformatf("gate %0d write 0x%03x data %08x returned PSLVERR", port, offset,
+                               data));
+  endtask
+
+  task automatic gate_read(int port, int unsigned offset, output word_t data);
+    bit slverr;
+    gate_access(1'b0, port, offset, '0, data, slverr);
+    if (slverr) mtm_log::error($sformatf("gate %0d read 0x%03x returned PSLVERR", port, offset));
+  endtask
+
+  task automatic gate_expect(int port, int unsigned offset, word_t value, word_t mask = '1);
+    word_t data;
+    gate_read(port, offset, data);
+    if (((data ^ value) & mask) != 0)
+      mtm_log::error($sformatf("gate %0d register 0x%03x reads %08x, expected %08x (mask %08x)",
+                               port, offset, data, value, mask));
+  endtask
+
+  // write the shadow list and commit it with gating enabled
+  task automatic gate_program(int port, mtm_gate_list list);
+    word_t data;
+    for (int i = 0; i < list.length; i++)
+      gate_write(port, GateEntry + 4 * i, {list.be[i], list.sched[i], 30'(list.offset[i])});
+    gate_write(port, GateBaseLo, list.base[31:0]);
+    gate_write(port, GateBaseHi, list.base[63:32]);
+    gate_write(port, GateCycle, word_t'(list.cycle));
+    gate_write(port, GateLength, word_t'(list.length));
+    gate_write(port, GateControl, 32'h3);
+    gate_read(port, GateStatus, data);
+    if (data[3:2] == 2'b01) gate.ports[port].commit(list);
+    else
+      mtm_log::error($sformatf(
+                     "gate %0d commit of %0s at time input %0d: STATUS %08x, expected pending",
+                     port,
+                     list.describe(),
+                     input_now(),
+                     data
+                     ));
+  endtask
+
+  function automatic longint input_now();
+    return longint'(time_ns);
+  endfunction
+
+  // cycles until the time input reaches a value, at the nominal rate
+  function automatic longint cycles_to(longint target);
+    return (target - input_now()) * 16 / 250;
+  endfunction
+
+  task automatic wait_input(longint target);
+    while (longint'(time_ns) < target) @(posedge clk);
+  endtask
+
+  task automatic wait_gate(longint target);
+    while (!gate.gate_valid(gate.now) || gate.gate_ns(gate.now) < target) @(posedge clk);
+  endtask
+
+  // a 64-bit start time, on a 16 ns grid for the aligned tests
+  task automatic gate_start(bit vary, int advance);
+    int fixed;
+    // the first time input after reset counts as a step
+    while (env.now < env.first_cycle_out + 100) @(posedge clk);
+    if ($value$plusargs("gate_fixed=%d", fixed)) begin
+      vary = 0;
+      advance = fixed;
+    end
+    if ($test$plusargs("gate_vary")) vary = 1;
+    gate_time = new(vary, advance);
+    env.timebase = gate_time;
+    gate.active = 1;
+    if (!$test$plusargs("gate_nojump")) gate_time.jump({64'd5_000_000_000_000 + 64'($urandom_range(0, 1000)) * 64'd16, 8'h0});
+    wait_cycles(200);
+  endtask
+
+  task automatic wait_frame_out(int port, mtm_frame frame, int limit);
+    repeat (limit) begin
+      if (gate.ports[port].starts.exists(frame.id) && gate.ports[port].ends.exists(frame.id)) break;
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic longint start_of(int port, mtm_frame frame);
+    if (!gate.ports[port].starts.exists(frame.id)) return -1;
+    return gate.ports[port].starts[frame.id];
+  endfunction
+
+  function automatic longint start_time_of(int port, mtm_frame frame);
+    if (!gate.ports[port].start_gate_time.exists(frame.id)) return -1;
+    return gate.ports[port].start_gate_time[frame.id];
+  endfunction
+
+  function automatic longint first_open(int port, longint from);
+    for (longint c = from; c <= gate.now; c++) if (gate.ports[port].sched_open_at(gate.now, c)) return c;
+    return gate.now + 1;
+  endfunction
+
+  // first cycle whose gate time is at or after a value
+  function automatic longint gate_cycle_at(longint from, longint target);
+    for (longint c = from; c <= gate.now; c++)
+      if (gate.gate_ns(c) >= target) return c;
+    return -1;
+  endfunction
+
+  // last ingress beat of a frame, in gate time
+  function automatic longint ingress_end_gate_time(mtm_expect e);
+    if (e == null) return -1;
+    return gate.gate_ns(e.last_cycle);
+  endfunction
+
+  function automatic mtm_gate_list schedule_list(longint base);
+    mtm_gate_list list = new(base);
+    list.add($urandom_range(1000, 2000), 1'b1, 1'b0);
+    list.add($urandom_range(6000, 7000), 1'b0, 1'b1);
+    list.add($urandom_range(6500, 7000), $urandom_range(0, 2) == 0, 1'b1);
+    list.add($urandom_range(1500, 2000), 1'b0, 1'b0);
+    list.add($urandom_range(1000, 1500), 1'b1, 1'b0);
+    list.add($urandom_range(1000, 3000), 1'b0, 1'b1);
+    list.add($urandom_range(1500, 2000), 1'b0, 1'b0);
+    return list;
+  endfunction
+
+  function automatic mtm_gate_list always_list(longint base, bit sched_open, bit be_open,
+                                              longint cycle = 10000);
+    mtm_gate_list list = new(base);
+    list.add(cycle, sched_open, be_open);
+    return list;
+  endfunction
+
+  task automatic gate_report();
+    int exact_open;
+    int exact_closed;
+    int busy;
+    int boundary;
+    int be_checked;
+    gate.summary(exact_open, exact_closed, busy, boundary, be_checked);
+    foreach (gate.late_count[d])
+      $display("scheduled frames presented %0d cycles from the model: %0d", d, gate.late_count[d]);
+    $display("gate checks: scheduled exact %0d open and %0d closed, %0d behind a busy egress, %0d near a gate change, best effort %0d, gate steps %0d",
+             exact_open, exact_closed, busy, boundary, be_checked, gate.gate_steps.size());
+  endtask
+
+  // tests
+
+  task automatic test_gate_schedule();
+    int target;
+    int ports;
+    int stream_len[4];
+    longint next_sched[NumPorts];
+    longint next_step;
+    longint next_commit[NumPorts];
+    longint base;
+    longint least;
+    longint delta;
+    int exact_open;
+    int exact_closed;
+    int busy;
+    int boundary;
+    int be_checked;
+    int targeted;
+    mtm_frame frame;
+    word_t data;
+
+    target = 1000;
+    void'($value$plusargs("sched_cycles=%d", target));
+    stream_len = '{64, 256, 700, 1200};
+    foreach (stream_len[s]) set_stream(1 + s, 1'b1, stream_len[s]);
+    gate_start(1'b1, 4000);
+
+    // best effort at line rate into every output
+    for (int p = 0; p < NumPorts; p++) begin
+      env.traffic[p] = new(p);
+      env.traffic[p].add(make_flow(1'b0, 0, DestFixed, port_bit((p + 1) % NumPorts), 64,
+                                   MaxFrameBytes));
+    end
+
+    for (int p = 0; p < NumPorts; p++) begin
+      gate_program(p, schedule_list(input_now() + 100_000 + 1000 * p));
+      next_sched[p] = env.now + $urandom_range(0, 1000);
+      next_commit[p] = env.now + $urandom_range(20000, 60000);
+    end
+    next_step = env.now + 5000;
+    targeted = 0;
+
+    forever begin
+      wait_cycles(8);
+      least = gate.ports[0].cycles_seen;
+      for (int p = 1; p < NumPorts; p++)
+        if (gate.ports[p].cycles_seen < least) least = gate.ports[p].cycles_seen;
+      if (least >= target) break;
+
+      // scheduled frames, the length is the stream maximum
+      for (int q = 0; q < NumPorts; q++) begin
+        if (env.now < next_sched[q]) continue;
+        begin
+          int s = $urandom_range(0, 3);
+          frame = send((q + 3) % NumPorts, port_bit(q), 1'b1, 1 + s, stream_len[s]);
+          env.model.directive[frame.id] = MustDeliver;
+        end
+        next_sched[q] = env.now + $urandom_range(600, 2000);
+      end
+
+      // steps, some of them across a waiting handover
+      if (env.now >= next_step && gate_time.idle()) begin
+        delta = 0;
+        for (int p = 0; p < NumPorts && delta == 0; p++) begin
+          mtm_gate_port g = gate.ports[p];
+          if (g.view.pending != null && g.view.pending.base - input_now() inside {[2000:30000]} &&
+              $urandom_range(0, 1) == 0)
+            delta = g.view.pending.base - input_now() + $urandom_range(0, 20000);
+          else if (g.view.pending == null && g.view.active != null &&
+                   input_now() - g.view.active.base inside {[2000:30000]} &&
+                   $urandom_range(0, 1) == 0)
+            delta = g.view.active.base - input_now() - $urandom_range(1000, 20000);
+        end
+        if (delta != 0) targeted++;
+        else begin
+          delta = $urandom_range(1000, 40000);
+          if ($urandom_range(0, 1) == 0) delta = -delta;
+        end
+        gate_time.step_by(delta);
+        next_step = env.now + $urandom_range(2000, 8000);
+        wait_cycles(2);
+      end
+
+      // new lists, never close to a step
+      for (int p = 0; p < NumPorts; p++) begin
+        mtm_gate_port g = gate.ports[p];
+        if (env.now < next_commit[p] || g.view.pending != null) continue;
+        if (env.now - g.handover_cycle < 200 || env.now - gate_time.last_step < 100) continue;
+        if (next_step - env.now < 300) continue;
+        gate_program(p, schedule_list(input_now() + longint'($urandom_range(40000, 200000))));
+        next_commit[p] = env.now + $urandom_range(30000, 150000);
+      end
+    end
+
+    stop_traffic();
+    drain();
+    check_counters();
+
+    gate.summary(exact_open, exact_closed, busy, boundary, be_checked);
+    gate_report();
+    $display("time steps %0d forward, %0d backward, %0d aimed at a handover",
+             gate_time.forward, gate_time.backward, targeted);
+    for (int p = 0; p < NumPorts; p++)
+      $display("port %0d: %0d schedule cycles, %0d handovers, %0d frames out", p,
+               gate.ports[p].cycles_seen, gate.ports[p].handovers, gate.ports[p].frames);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (gate.ports[p].handovers < 2)
+        mtm_log::error($sformatf("port %0d saw %0d handovers", p, gate.ports[p].handovers));
+      expect_counter(1'b1, p, CntTooLong, 0);
+    end
+    if (exact_closed < target / 4 || exact_open < 10 || be_checked < target * NumPorts)
+      mtm_log::error("too few frames checked against the gate");
+    if (gate_time.backward < 5 || gate_time.forward < 5 || targeted < 2)
+      mtm_log::error("too few time steps");
+  endtask
+
+  // frames held in a closed window and released by the next opening
+  task automatic hold_closed(longint base, longint cycle, longint phase, int first_src);
+    longint now_phase;
+    mtm_frame frame;
+    now_phase = (input_now() - base) % cycle;
+    wait_input(input_now() - now_phase + cycle + phase);
+    for (int p = 0; p < 8; p++) begin
+      frame = send(first_src + p, port_bit(p), 1'b1, 1, 100);
+      env.model.directive[frame.id] = MustDeliver;
+    end
+    wait_cycles(int'(cycle / 15));
+  endtask
+
+  // a backward step turns the scheduled gate back to an earlier state
+  task automatic test_gate_step_back();
+    longint base;
+    longint step_cycle;
+    longint phase;
+    longint reach;
+    mtm_frame held[4];
+    mtm_frame near[8];
+    int early;
+    int late;
+
+    set_stream(1, 1'b1, 200);
+    gate_start(1'b0, 4000);
+    base = input_now() + 100_000;
+
+    // scheduled gate open for the first 4 us of every cycle
+    for (int p = 0; p < 8; p++) begin
+      mtm_gate_list list = new(base);
+      list.add(4000, 1'b1, 1'b0);
+      list.add(6000, 1'b0, 1'b1);
+      gate_program(p, list);
+    end
+    wait_gate(base + 20_000);
+    hold_closed(base, 10000, 5500, 8);
+
+    // frames held in the closed window, then a step back into the open one
+    phase = (input_now() - base) % 10000;
+    wait_input(input_now() - phase + 10000 + 5500);
+    for (int p = 0; p < 4; p++) begin
+      held[p] = send(8 + p, port_bit(p), 1'b1, 1, 200);
+      env.model.directive[held[p].id] = MustDeliver;
+    end
+    wait_input(input_now() + 2500);
+    gate_time.step_by(-5000);
+    wait_cycles(2);
+    step_cycle = gate.gate_steps[$];
+    wait_cycles(400);
+    for (int p = 0; p < 4; p++) begin
+      longint start = start_of(p, held[p]);
+      if (start != step_cycle + 1)
+        mtm_log::error($sformatf(
+                       "port %0d: held scheduled frame presented in cycle %0d, the backward step reaches the gate in cycle %0d",
+                       p,
+                       start,
+                       step_cycle
+                       ));
+    end
+
+    // the next opening without a step
+    hold_closed(base, 10000, 5500, 8);
+
+    // frames around a step from the open window back into the previous cycle
+    wait_cycles(2000);
+    phase = (input_now() - base) % 10000;
+    wait_input(input_now() - phase + 10000 + 2000);
+    gate_time.step_by(-4000);
+    wait_cycles(2);
+    step_cycle = gate.gate_steps[$];
+    reach = step_cycle - CtLatency - 4;
+    for (int i = 0; i < 8; i++) begin
+      while (env.now < reach + i) @(posedge clk);
+      near[i] = send(8 + i, port_bit(4 + i % 4), 1'b1, 1, 64);
+      env.model.directive[near[i].id] = MustDeliver;
+    end
+    drain();
+    early = 0;
+    late = 0;
+    for (int i = 0; i < 8; i++) begin
+      mtm_expect e = find(near[i]);
+      longint start = start_of(4 + i % 4, near[i]);
+      if (e == null || start < 0) begin
+        mtm_log::error($sformatf("frame %0d near the step was not sent", near[i].id));
+        continue;
+      end
+      if (e.first_cycle + CtLatency - 1 < step_cycle) early++;
+      else late++;
+      if (e.first_cycle + CtLatency - 1 >= step_cycle &&
+          start <= first_open(4 + i % 4, step_cycle))
+        mtm_log::error($sformatf(
+                       "frame %0d first beat %0d started in cycle %0d though the step closed the gate in cycle %0d",
+                       near[i].id,
+                       e.first_cycle,
+                       start,
+                       step_cycle
+                       ));
+    end
+    $display("frames around the step: %0d decided before it, %0d after", early, late);
+    hold_closed(base, 10000, 5500, 8);
+    hold_closed(base, 10000, 5500, 8);
+    if (early == 0 || late == 0) mtm_log::error("the frames did not straddle the step");
+    gate_report();
+  endtask
+
+  // the last word of a frame as its gate closes
+  task automatic test_gate_edge();
+    mtm_gate_list sched_list;
+    mtm_gate_list be_list;
+    longint base;
+    longint phase;
+    longint close_cycle;
+    longint cycle_start;
+    mtm_frame frame;
+    mtm_frame fit;
+    mtm_frame miss;
+    mtm_frame sched[$];
+    mtm_frame behind[$];
+    int near_close;
+    longint expect_cycle;
+
+    set_stream(1, 1'b1, 256);
+    gate_start(1'b0, 4096);
+    base = input_now() + 100_000;
+    base -= base % 16;
+
+    // port 0 scheduled window of 4 us, port 1 best-effort window of exactly W(1000)
+    sched_list = new(base);
+    sched_list.add(4000, 1'b1, 1'b0);
+    sched_list.add(16000, 1'b0, 1'b0);
+    gate_program(0, sched_list);
+    be_list = new(base);
+    be_list.add(2000, 1'b0, 1'b0);
+    be_list.add(wire_ns(1000), 1'b0, 1'b1);
+    be_list.add(16000 - 2000 - wire_ns(1000), 1'b0, 1'b0);
+    be_list.add(14000, 1'b0, 1'b1);
+    gate_program(1, be_list);
+    gate_expect(1, GateStatus, 32'h4, 32'h4);
+    wait_gate(base + 1000);
+    gate_expect(1, GateActWindow, 32'd14000, 32'hFFFF);
+
+    // scheduled frames sweep their end across the close
+    near_close = 0;
+    for (int k = 0; k < 32; k++) begin
+      phase = (input_now() - base) % 20000;
+      cycle_start = input_now() - phase + 20000;
+      wait_input(cycle_start + 2500 + 16 * k);
+      frame = send(8, port_bit(0), 1'b1, 1, 256);
+      env.model.directive[frame.id] = MustDeliver;
+      sched.push_back(frame);
+      wait_cycles(40);
+      frame = send(9, port_bit(0), 1'b1, 1, 100);
+      env.model.directive[frame.id] = MustDeliver;
+      behind.push_back(frame);
+    end
+    drain();
+    foreach (sched[k]) begin
+      mtm_expect e = find(sched[k]);
+      longint start = start_of(0, sched[k]);
+      longint last;
+      if (e == null || !e.delivered || start < 0) begin
+        mtm_log::error($sformatf("scheduled frame %0d at the close was not sent", sched[k].id));
+        continue;
+      end
+      last = gate.ports[0].ends[sched[k].id];
+      close_cycle = gate_cycle_at(start, base + ((gate.gate_ns(start) - base) / 20000) * 20000 + 4000);
+      if (last >= close_cycle - 1 && last <= close_cycle + 1) near_close++;
+      $display("scheduled frame %0d: first beat at phase %0d, last beat %0d cycles from the close",
+               sched[k].id, (gate.gate_ns(start) - base) % 20000, last - close_cycle);
+      if (start != e.first_cycle + CtLatency)
+        mtm_log::error($sformatf("scheduled frame %0d latency %0d", sched[k].id,
+                                 start - e.first_cycle));
+    end
+    $display("%0d scheduled frames ended within one cycle of the close", near_close);
+    if (near_close == 0) mtm_log::error("no scheduled frame ended at the close");
+    foreach (behind[k]) begin
+      longint start = start_of(0, behind[k]);
+      if (start < 0) mtm_log::error($sformatf("frame %0d behind was not sent", behind[k].id));
+    end
+
+    // best effort: 1000 bytes fits the window exactly, 1001 bytes waits for the long one
+    for (int round = 0; round < 2; round++) begin
+      phase = (input_now() - base) % 30000;
+      cycle_start = input_now() - phase + 30000;
+      wait_input(cycle_start + 17800);
+      frame = send(5, port_bit(1), 1'b0, 0, 1000 + round);
+      env.model.directive[frame.id] = MustDeliver;
+      if (round == 0) fit = frame;
+      else miss = frame;
+      wait_frame_out(1, frame, 8000);
+      wait_cycles(200);
+    end
+    begin
+      longint t_fit = start_time_of(1, fit);
+      longint t_miss = start_time_of(1, miss);
+      longint fit_phase = (t_fit - base) % 30000;
+      longint miss_phase = (t_miss - base) % 30000;
+      $display("best effort 1000 bytes starts at phase %0d, 1001 bytes at phase %0d", fit_phase,
+               miss_phase);
+      if (t_fit < 0 || fit_phase != 2000)
+        mtm_log::error($sformatf(
+                       "best-effort frame of 1000 bytes (wire time %0d ns, window %0d ns) started at phase %0d, expected exactly 2000",
+                       wire_ns(1000),
+                       wire_ns(1000),
+                       fit_phase
+                       ));
+      if (t_miss < 0 || miss_phase < 16000 || miss_phase > 16000 + 3 * 16)
+        mtm_log::error($sformatf(
+                       "best-effort frame of 1001 bytes started at phase %0d, expected 16000 (the 8160 ns window is 8 ns short)",
+                       miss_phase
+                       ));
+    end
+    expect_counter(1'b1, 1, CntTooLong, 0);
+    gate_report();
+  endtask
+
+  // waiting lists as the guard band must see them
+  task automatic test_gate_handover();
+    mtm_gate_list list;
+    longint base_close;
+    longint base_step;
+    longint base_late;
+    mtm_frame long_close;
+    mtm_frame short_close;
+    mtm_frame long_late;
+    mtm_frame held;
+    mtm_frame held_back;
+    longint step_cycle;
+    longint start;
+    longint base;
+    word_t data;
+
+    set_stream(1, 1'b1, 200);
+    gate_start(1'b1, 4000);
+    base_close = input_now() + 250_000;
+    base_late = base_close + 37_000;
+    base_step = base_close + 400_000;
+
+    // first lists, best effort always open
+    base = input_now() + 100_000;
+    gate_program(2, always_list(base, 1'b0, 1'b1));
+    gate_program(3, always_list(base, 1'b0, 1'b1));
+    gate_program(4, always_list(base, 1'b0, 1'b1));
+    wait_gate(base);
+    wait_cycles(300);
+
+    // port 2 closes best effort for 20 us at its handover
+    list = new(base_close);
+    list.add(20000, 1'b0, 1'b0);
+    list.add(20000, 1'b0, 1'b1);
+    gate_program(2, list);
+
+    // port 4 keeps it open for 2 us after the handover
+    list = new(base_late);
+    list.add(2000, 1'b0, 1'b1);
+    list.add(20000, 1'b0, 1'b0);
+    list.add(18000, 1'b0, 1'b1);
+    gate_program(4, list);
+
+    // port 3 opens the scheduled gate from its handover
+    list = new(base_step);
+    list.add(20000, 1'b1, 1'b0);
+    list.add(20000, 1'b0, 1'b1);
+    gate_program(3, list);
+
+    // 1522 bytes complete about 5 us early each handover
+    wait_input(base_close - 5000 + 1000 - 12200 - 300);
+    long_close = send(10, port_bit(2), 1'b0, 0, 1522);
+    env.model.directive[long_close.id] = MustDeliver;
+    short_close = send(10, port_bit(2), 1'b0, 0, 64);
+    env.model.directive[short_close.id] = MustDeliver;
+    wait_input(base_late - 5000 + 1000 - 12200 - 300);
+    long_late = send(11, port_bit(4), 1'b0, 0, 1522);
+    env.model.directive[long_late.id] = MustDeliver;
+    wait_frame_out(4, long_late, 20000);
+    wait_frame_out(2, short_close, 20000);
+
+    begin
+      mtm_expect e = find(long_close);
+      longint done = ingress_end_gate_time(e);
+      longint t = start_time_of(2, long_close);
+      $display("port 2: 1522 bytes complete at H - %0d ns, started at H + %0d ns", base_close - done,
+               t - base_close);
+      if (done <= base_close - wire_ns(1522) || done >= base_close - 1000)
+        mtm_log::error($sformatf("port 2 frame complete at H - %0d ns, the case was not reached",
+                                 base_close - done));
+      if (t < base_close + 20000 || t > base_close + 20000 + 3 * 17)
+        mtm_log::error($sformatf(
+                       "port 2: 1522-byte frame asked at H - %0d ns started at H + %0d ns, expected when best effort opens at H + 20000",
+                       base_close - done,
+                       t - base_close
+                       ));
+    end
+    begin
+      mtm_expect e = find(long_late);
+      longint done = ingress_end_gate_time(e);
+      longint t = start_time_of(4, long_late);
+      $display("port 4: 1522 bytes complete at H - %0d ns, started at H + %0d ns", base_late - done,
+               t - base_late);
+      if (done <= base_late - wire_ns(1522) || done >= base_late - 1000)
+        mtm_log::error($sformatf("port 4 frame complete at H - %0d ns, the case was not reached",
+                                 base_late - done));
+      if (t < base_late + 22000 || t > base_late + 22000 + 3 * 17)
+        mtm_log::error($sformatf(
+                       "port 4: 1522-byte frame asked at H - %0d ns started at H + %0d ns, expected when best effort reopens at H + 22000 (the new list closes at H + 2000)",
+                       base_late - done,
+                       t - base_late
+                       ));
+    end
+
+    // forward step over the handover of port 3
+    held = send(12, port_bit(3), 1'b1, 1, 200);
+    env.model.directive[held.id] = MustDeliver;
+    wait_input(base_step - 3000);
+    gate_time.step_by(8000);
+    wait_cycles(2);
+    step_cycle = gate.gate_steps[$];
+    wait_frame_out(3, held, 2000);
+    start = start_of(3, held);
+    if (start != step_cycle + 1)
+      mtm_log::error($sformatf(
+                     "port 3: held scheduled frame presented in cycle %0d, the step over the handover reaches the gate in cycle %0d",
+                     start,
+                     step_cycle
+                     ));
+    gate_expect(3, GateActBaseLo, base_step[31:0]);
+    gate_expect(3, GateActBaseHi, base_step[63:32]);
+    gate_expect(3, GateStatus, 32'h1, 32'h5);
+
+    // backward step to early the base keeps the new list in entry 0
+    wait_input(base_step + 30_000);
+    held_back = send(12, port_bit(3), 1'b1, 1, 200);
+    env.model.directive[held_back.id] = MustDeliver;
+    wait_cycles(200);
+    gate_time.step_by(-45_000);
+    wait_cycles(2);
+    step_cycle = gate.gate_steps[$];
+    wait_frame_out(3, held_back, 2000);
+    start = start_of(3, held_back);
+    if (start != step_cycle + 1)
+      mtm_log::error($sformatf(
+                     "port 3: scheduled frame held in entry 1 presented in cycle %0d, the step back before the base reaches the gate in cycle %0d",
+                     start,
+                     step_cycle
+                     ));
+    gate_expect(3, GateActBaseLo, base_step[31:0]);
+
+    drain();
+    gate_report();
+  endtask
+
+  task automatic test_gate_too_long();
+    mtm_gate_list list;
+    longint base;
+    int lengths[8];
+    bit too_long[8];
+    mtm_frame frames[8];
+    int expected_drops;
+    int expected_out;
+
+    gate_start(1'b0, 4096);
+    base = input_now() + 100_000;
+    base -= base % 16;
+    list = new(base);
+    list.add(8000, 1'b0, 1'b1);
+    list.add(2000, 1'b0, 1'b0);
+    list.add(8000, 1'b0, 1'b1);
+    list.add(2000, 1'b1, 1'b0);
+    gate_program(6, list);
+    wait_gate(base + 100);
+    gate_expect(6, GateActWindow, word_t'(list.window()));
+    gate_expect(6, GateActLength, 32'd4);
+
+    lengths = '{300, 1522, 500, 981, 980, 1000, 64, 200};
+    expected_drops = 0;
+    expected_out = 0;
+    foreach (lengths[i]) begin
+      too_long[i] = wire_ns(lengths[i]) > list.window();
+      expected_drops += too_long[i];
+      expected_out += !too_long[i];
+      frames[i] = send(9, port_bit(6), 1'b0, 0, lengths[i]);
+      env.model.directive[frames[i].id] = too_long[i] ? MustSkip : MustDeliver;
+      if (i == 3) wait_ingress_idle();
+    end
+    drain();
+
+    foreach (frames[i]) begin
+      mtm_expect e = find(frames[i]);
+      bit sent = e != null && e.delivered;
+      if (sent == too_long[i])
+        mtm_log::error($sformatf("frame of %0d bytes (wire %0d ns, window %0d ns) %0s", lengths[i],
+                                 wire_ns(lengths[i]), list.window(),
+                                 sent ? "was sent" : "was not sent"));
+    end
+    expect_counter(1'b1, 6, CntTooLong, expected_drops);
+    expect_counter(1'b1, 6, CntFrameOut, expected_out);
+    expect_counter(1'b0, 9, CntBeFull, 0);
+    gate_report();
+  endtask
+
+  task automatic test_latency_gated();
+    int frames;
+    int sched_in;
+    int sched_out;
+    int others_in[$];
+    int others_out[$];
+    mtm_gate_list list;
+    mtm_frame frame;
+    mtm_gate_port g;
+
+    frames = 300;
+    void'($value$plusargs("frames=%d", frames));
+    sched_in = 2;
+    sched_out = 9 % NumPorts;
+    set_stream(5, 1'b1, MaxFrameBytes);
+    gate_start(1'b1, 4000);
+
+    list = new(input_now() + 50_000);
+    list.add(12000, 1'b1, 1'b1);
+    list.add(8000, 1'b0, 1'b1);
+    gate_program(sched_out, list);
+
+    for (int p = 0; p < NumPorts; p++) begin
+      if (p != sched_in) others_in.push_back(p);
+      if (p != sched_out) others_out.push_back(p);
+    end
+    foreach (others_in[i]) begin
+      int p = others_in[i];
+      env.traffic[p] = new(p);
+      env.traffic[p].add(make_flow(1'b0, 0, DestFixed,
+                                   port_bit(others_out[(i+1)%others_out.size()]), 64,
+                                   MaxFrameBytes));
+    end
+    wait_gate(list.base);
+
+    for (int i = 0; i < frames; i++) begin
+      frame = send(sched_in, port_bit(sched_out), 1'b1, 5, random_length(64, MaxFrameBytes));
+      frame.phase_ps = i * CyclePs / frames;
+      frame.gap_ps = $urandom_range(8_000_000, 30_000_000);
+      env.model.directive[frame.id] = MustDeliver;
+    end
+    while (!env.ingress[sched_in].idle()) @(posedge clk);
+    stop_traffic();
+    drain();
+    check_counters();
+
+    g = gate.ports[sched_out];
+    gate_report();
+    $display("latency of frames arriving with the gate open: min %0d max %0d cycles over %0d frames",
+             g.latency_low, g.latency_high, g.sched_exact_open);
+    if (g.sched_exact_open < frames / 10 || g.sched_exact_closed < frames / 20)
+      mtm_log::error($sformatf("only %0d open and %0d closed arrivals checked exactly",
+                               g.sched_exact_open, g.sched_exact_closed));
+    if (g.latency_low != CtLatency || g.latency_high != CtLatency)
+      mtm_log::error($sformatf("latency with the gate open from %0d to %0d, expected %0d",
+                               g.latency_low, g.latency_high, CtLatency));
+  endtask
+
+  // a base just after the time input is accepted
+  task automatic test_gate_commit();
+    longint lead[9];
+    word_t data;
+    mtm_gate_list list;
+    longint cycle;
+    lead = '{2000, 20000, 30000, 32000, 33000, 34000, 36000, 40000, 100000};
+    cycle = 10000;
+    void'($value$plusargs("commit_cycle=%d", cycle));
+    gate_start(1'b0, 4000);
+    foreach (lead[i]) begin
+      list = always_list(input_now() + lead[i], 1'b1, 1'b1, cycle);
+      gate_program(i, list);
+      gate_read(i, GateStatus, data);
+      $display("cycle %0d port %0d base %0d ns ahead: STATUS %08x", env.now, i, lead[i], data);
+    end
+    wait_cycles(3000);
+    for (int i = 9; i < 12; i++) begin
+      list = always_list(input_now() + lead[i-9], 1'b1, 1'b1, cycle);
+      gate_program(i, list);
+      gate_read(i, GateStatus, data);
+      $display("cycle %0d port %0d base %0d ns ahead: STATUS %08x", env.now, i, lead[i-9], data);
+    end
+  endtask
+
+  task automatic test_gate(string name);
+    if (gate == null) $fatal(1, "unknown test %0s", name);
+    void'($value$plusargs("max_errors=%d", mtm_log::max_errors));
+    case (name)
+      "gate_schedule": test_gate_schedule();
+      "gate_step_back": test_gate_step_back();
+      "gate_edge": test_gate_edge();
+      "gate_handover": test_gate_handover();
+      "gate_too_long": test_gate_too_long();
+      "latency_gated": test_latency_gated();
+      "gate_commit": test_gate_commit();
+      default: $fatal(1, "unknown test %0s", name);
+    endcase
+    if (gate.boundary_notes > 0)
+      $display("%0d scheduled frames near a gate change differ from the model", gate.boundary_notes);
+  endtask

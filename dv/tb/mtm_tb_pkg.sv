@@ -1,0 +1,1379 @@
+package mtm_tb_pkg;
+
+  import mtm_pkg::*;
+
+  // counter indices
+  localparam int IngCounters = 14;
+  localparam int EgrCounters = 5;
+
+  localparam int CntResetDiscard = 0;
+  localparam int CntTruncated = 1;
+  localparam int CntRingDrop = 2;
+  localparam int CntPoolFull = 3;
+  localparam int CntBeFull = 4;
+  localparam int CntSchedFull = 5;
+  localparam int CntBadStream = 6;
+  localparam int CntBadDest = 7;
+  localparam int CntBadTkeep = 8;
+  localparam int CntOversize = 9;
+  localparam int CntRunt = 10;
+  localparam int CntFcsError = 11;
+  localparam int CntStagingFull = 12;
+  localparam int CntFrameIn = 13;
+
+  localparam int CntTooLong = 0;
+  localparam int CntUnderrun = 1;
+  localparam int CntCtSkipped = 2;
+  localparam int CntCtErrored = 3;
+  localparam int CntFrameOut = 4;
+
+  // register map
+  localparam int unsigned RegId = 'h0000;
+  localparam int unsigned RegBuild = 'h0004;
+  localparam int unsigned RegIngressEn = 'h0008;
+  localparam int unsigned RegEgressEn = 'h000C;
+  localparam int unsigned RegStream = 'h0100;
+  localparam int unsigned RegIngCounter = 'h1000;
+  localparam int unsigned RegEgrCounter = 'h1040;
+  localparam int unsigned RegPortStride = 'h80;
+  localparam word_t IdValue = 32'h4D54_4D01;
+
+  // line timing in picoseconds
+  localparam int CyclePs = 15625;
+  localparam int WordPs = 32000;
+  localparam int BytePs = 8000;
+  localparam int GapBytes = 20;
+  localparam int IdleCredit = WordPs + CyclePs - 1;
+
+  // per-frame directives
+  localparam int MustAny = 0;
+  localparam int MustDeliver = 1;
+  localparam int MustSkip = 2;
+
+  // error kinds for generated traffic
+  localparam int ErrNone = 0;
+  localparam int ErrFcs = 1;
+  localparam int ErrRunt = 2;
+  localparam int ErrLong = 3;
+  localparam int ErrKeep = 4;
+
+  function automatic string ing_counter_name(int index);
+    case (index)
+      CntResetDiscard: return "reset_discard";
+      CntTruncated: return "truncated";
+      CntRingDrop: return "ring_drop";
+      CntPoolFull: return "pool_full";
+      CntBeFull: return "be_full";
+      CntSchedFull: return "sched_full";
+      CntBadStream: return "bad_stream";
+      CntBadDest: return "bad_dest";
+      CntBadTkeep: return "bad_tkeep";
+      CntOversize: return "oversize";
+      CntRunt: return "runt";
+      CntFcsError: return "fcs_error";
+      CntStagingFull: return "staging_full";
+      default: return "frame_in";
+    endcase
+  endfunction
+
+  function automatic string egr_counter_name(int index);
+    case (index)
+      CntTooLong: return "too_long";
+      CntUnderrun: return "underrun";
+      CntCtSkipped: return "ct_skipped";
+      CntCtErrored: return "ct_errored";
+      default: return "frame_out";
+    endcase
+  endfunction
+
+  function automatic bit keep_is_tail(keep_t keep);
+    return keep == 4'b0001 || keep == 4'b0011 || keep == 4'b0111 || keep == 4'b1111;
+  endfunction
+
+  typedef class mtm_ref_model;
+
+  class mtm_log;
+    static int errors = 0;
+    static int max_errors = 20;
+    static longint now = 0;
+
+    static function void error(string msg);
+      errors++;
+      $display("ERROR cycle %0d: %0s", now, msg);
+      if (errors >= max_errors) $fatal(1, "stopping after %0d errors", errors);
+    endfunction
+
+    static function void info(string msg);
+      $display("cycle %0d: %0s", now, msg);
+    endfunction
+  endclass
+
+  class mtm_frame;
+    static int unsigned next_id = 1;
+
+    int unsigned id;
+    int src;
+    portmap_t dest;
+    bit cls;
+    int stream;
+    bit fcs_error;
+    byte unsigned data[];
+    int bad_keep_beat = -1;
+    keep_t bad_keep;
+    int phase_ps = -1;
+    int word_ps = WordPs;
+    int gap_ps = 0;
+    int stall_beat = -1;
+    int stall_cycles = 0;
+
+    // source port and identifier are placed in bytes 0 to 5
+    function new(int src, portmap_t dest, bit cls, int stream, int length);
+      this.id = next_id++;
+      this.src = src;
+      this.dest = dest;
+      this.cls = cls;
+      this.stream = stream;
+      data = new[length];
+      foreach (data[i]) data[i] = 8'($urandom);
+      if (length > 0) data[0] = 8'(src);
+      if (length > 1) data[1] = cls ? 8'hC5 : 8'hB5;
+      for (int i = 0; i < 4; i++) if (length > 2 + i) data[2+i] = 8'(id >> (8 * i));
+    endfunction
+
+    function int beats();
+      return (data.size() + WordBytes - 1) / WordBytes;
+    endfunction
+
+    function int length();
+      return data.size();
+    endfunction
+
+    function void beat(int index, output word_t word, output keep_t keep, output bit last);
+      int remain;
+      word   = $urandom;
+      remain = data.size() - WordBytes * index;
+      for (int b = 0; b < WordBytes; b++) if (b < remain) word[8*b+:8] = data[WordBytes*index+b];
+      keep = (remain >= WordBytes) ? 4'hF : keep_t'((1 << remain) - 1);
+      if (index == bad_keep_beat) keep = bad_keep;
+      last = (index == beats() - 1);
+    endfunction
+
+    function string describe();
+      return $sformatf(
+          "frame %0d src %0d dest %b %0s stream %0d len %0d%0s%0s",
+          id,
+          src,
+          dest,
+          cls ? "sched" : "be",
+          stream,
+          data.size(),
+          fcs_error ? " fcs" : "",
+          bad_keep_beat >= 0 ? $sformatf(
+              " keep %b@%0d", bad_keep, bad_keep_beat
+          ) : ""
+      );
+    endfunction
+  endclass
+
+  class mtm_flow;
+    bit cls;
+    int stream;
+    int dest_mode;
+    portmap_t dest;
+    int len_min;
+    int len_max;
+    int weight = 1;
+
+    function new(bit cls, int stream, int dest_mode, portmap_t dest, int len_min, int len_max);
+      this.cls = cls;
+      this.stream = stream;
+      this.dest_mode = dest_mode;
+      this.dest = dest;
+      this.len_min = len_min;
+      this.len_max = len_max;
+    endfunction
+  endclass
+
+  // dest_mode values
+  localparam int DestFixed = 0;
+  localparam int DestOthers = 1;
+  localparam int DestInSet = 2;
+
+  class mtm_traffic;
+    int port;
+    mtm_flow flows[$];
+    int load_percent = 100;
+    int err_percent = 0;
+    bit random_phase = 1;
+    int frames_left = -1;
+    bit active = 1;
+
+    function new(int port);
+      this.port = port;
+    endfunction
+
+    function void add(mtm_flow flow);
+      flows.push_back(flow);
+    endfunction
+
+    function portmap_t pick_dest(mtm_flow flow);
+      int choice;
+      int count;
+      case (flow.dest_mode)
+        DestFixed: return flow.dest;
+        DestOthers: begin
+          choice = $urandom_range(0, NumPorts - 2);
+          if (choice >= port) choice++;
+          return portmap_t'(1) << choice;
+        end
+        default: begin
+          count  = $countones(flow.dest);
+          choice = $urandom_range(0, count - 1);
+          for (int i = 0; i < NumPorts; i++) begin
+            if (flow.dest[i]) begin
+              if (choice == 0) return portmap_t'(1) << i;
+              choice--;
+            end
+          end
+          return '0;
+        end
+      endcase
+    endfunction
+
+    function mtm_frame next();
+      mtm_flow flow;
+      mtm_frame frame;
+      int total;
+      int pick;
+      int length;
+      int kind;
+      total = 0;
+      foreach (flows[i]) total += flows[i].weight;
+      pick = $urandom_range(0, total - 1);
+      flow = flows[0];
+      foreach (flows[i]) begin
+        if (pick < flows[i].weight) begin
+          flow = flows[i];
+          break;
+        end
+        pick -= flows[i].weight;
+      end
+
+      length = $urandom_range(flow.len_min, flow.len_max);
+      kind   = ErrNone;
+      if (err_percent > 0 && $urandom_range(0, 99) < err_percent)
+        kind = $urandom_range(ErrFcs, ErrKeep);
+      if (kind == ErrRunt) length = $urandom_range(24, MinFrameBytes - 1);
+      if (kind == ErrLong) length = flow.len_max + $urandom_range(4, 80);
+      // the length of a frame with a bad tkeep is not defined, so it stays clear of both limits
+      if (kind == ErrKeep && length < MinFrameBytes + WordBytes) length = MinFrameBytes + WordBytes;
+      if (kind == ErrKeep && length > MaxFrameBytes - WordBytes) length = MaxFrameBytes - WordBytes;
+
+      frame = new(port, pick_dest(flow), flow.cls, flow.stream, length);
+      if (kind == ErrFcs) frame.fcs_error = 1;
+      if (kind == ErrKeep) begin
+        frame.bad_keep_beat = $urandom_range(2, frame.beats() - 1);
+        frame.bad_keep = (frame.bad_keep_beat == frame.beats() - 1) ? 4'b0101 : 4'b0111;
+      end
+      if (random_phase) frame.phase_ps = $urandom_range(0, CyclePs - 1);
+      if (load_percent < 100)
+        frame.gap_ps = (length + GapBytes) * BytePs * (100 - load_percent) / load_percent;
+      if (frames_left > 0) frames_left--;
+      return frame;
+    endfunction
+
+    function bit has_next();
+      return active && frames_left != 0 && flows.size() > 0;
+    endfunction
+  endclass
+
+  // line-rate ingress MAC, never waits for tready
+  class mtm_ingress_mac;
+    int port;
+    mtm_frame queue[$];
+    mtm_frame current;
+    int beat_index;
+    int credit;
+    bit stalled;
+    bit force_beat;
+
+    bit valid;
+    word_t data;
+    keep_t keep;
+    bit last;
+    ing_user_t user;
+
+    function new(int port);
+      this.port = port;
+      credit = IdleCredit;
+      valid = 0;
+      data = '0;
+      keep = '0;
+      last = 0;
+      user = '0;
+    endfunction
+
+    function bit idle();
+      return current == null && queue.size() == 0;
+    endfunction
+
+    function void step();
+      int bytes_last;
+      credit += CyclePs;
+
+      // frame start, a requested phase only ever delays it
+      if (current == null) begin
+        if (queue.size() > 0 && (credit >= WordPs || force_beat)) begin
+          current = queue.pop_front();
+          beat_index = 0;
+          stalled = 0;
+          if (current.phase_ps >= 0 && !force_beat) begin
+            if (credit >= WordPs + current.phase_ps) credit = WordPs + current.phase_ps;
+            else credit = WordPs + current.phase_ps - CyclePs;
+          end
+        end else if (credit > IdleCredit) begin
+          credit = IdleCredit;
+        end
+      end
+
+      if (current != null && beat_index == current.stall_beat && !stalled) begin
+        credit -= current.stall_cycles * CyclePs;
+        stalled = 1;
+      end
+
+      // beat or idle
+      if (current != null && (credit >= current.word_ps || force_beat)) begin
+        if (credit < current.word_ps) credit = current.word_ps;
+        valid = 1;
+        current.beat(beat_index, data, keep, last);
+        user = ing_user_t'($urandom);
+        if (beat_index == 0) begin
+          user.dest = current.dest;
+          user.cls = class_e'(current.cls);
+          user.stream = stream_t'(current.stream);
+        end
+        if (last) user.fcs_error = current.fcs_error;
+        credit -= current.word_ps;
+        if (last) begin
+          bytes_last = current.length() - WordBytes * beat_index;
+          credit -= GapBytes * BytePs + current.gap_ps - (WordBytes - bytes_last) * BytePs;
+          current = null;
+        end else begin
+          beat_index++;
+        end
+      end else begin
+        valid = 0;
+        data  = $urandom;
+        keep  = keep_t'($urandom);
+        last  = 1'($urandom);
+        user  = ing_user_t'($urandom);
+      end
+      force_beat = 0;
+    endfunction
+  endclass
+
+  class mtm_egress_frame;
+    int port;
+    word_t words[$];
+    keep_t keeps[$];
+    egr_user_t users[$];
+    longint first_valid;
+    longint end_cycle;
+    int underrun_cycles;
+  endclass
+
+  // line-rate egress MAC with optional backpressure
+  class mtm_egress_mac;
+    int port;
+    int credit;
+    bit busy;
+    bit ready;
+    int backpressure_percent = 0;
+    bit random_phase = 1;
+    mtm_egress_frame current;
+    longint first_valid;
+    int frames_out;
+    int underrun_frames;
+    int underrun_cycles;
+
+    function new(int port);
+      this.port = port;
+      abort();
+      ready = 1;
+    endfunction
+
+    function void abort();
+      busy = 0;
+      current = null;
+      first_valid = -1;
+      credit = IdleCredit;
+    endfunction
+
+    function int underrun_cycles_now();
+      return underrun_cycles + ((current != null) ? current.underrun_cycles : 0);
+    endfunction
+
+    function string describe();
+      if (current == null) return $sformatf("egress %0d idle", port);
+      return $sformatf("egress %0d stopped after %0d beats of frame %0d, first valid %0d", port,
+                       current.words.size(), mtm_ref_model::frame_id(current.words),
+                       current.first_valid);
+    endfunction
+
+    function void clear_totals();
+      frames_out = 0;
+      underrun_frames = 0;
+      underrun_cycles = 0;
+    endfunction
+
+    function mtm_egress_frame sample (longint now, bit tvalid, word_t tdata, keep_t tkeep,
+                                      bit tlast, egr_user_t tuser);
+      mtm_egress_frame done;
+      done = null;
+      if (tvalid && !busy && first_valid < 0) first_valid = now;
+      if (busy && ready && !tvalid) current.underrun_cycles++;
+
+      if (tvalid && ready) begin
+        if (!busy) begin
+          busy = 1;
+          current = new();
+          current.port = port;
+          current.first_valid = first_valid;
+          current.underrun_cycles = 0;
+          // a MAC that waited has no phase of its own yet
+          if (random_phase && credit >= IdleCredit)
+            credit = WordPs + int'($urandom_range(0, CyclePs - 1));
+        end
+        current.words.push_back(tdata);
+        current.keeps.push_back(tkeep);
+        current.users.push_back(tuser);
+        if (tlast) begin
+          credit -= $countones(tkeep) * BytePs + GapBytes * BytePs;
+          current.end_cycle = now;
+          done = current;
+          frames_out++;
+          if (current.underrun_cycles > 0) begin
+            underrun_frames++;
+            underrun_cycles += current.underrun_cycles;
+          end
+          busy = 0;
+          current = null;
+          first_valid = -1;
+        end else begin
+          credit -= WordPs;
+        end
+      end
+      return done;
+    endfunction
+
+    function void step();
+      credit += CyclePs;
+      if (credit > IdleCredit) credit = IdleCredit;
+      ready = credit >= WordPs;
+      if (backpressure_percent > 0 && $urandom_range(0, 99) < backpressure_percent) ready = 0;
+    endfunction
+  endclass
+
+  class mtm_apb_txn;
+    bit write;
+    int unsigned addr;
+    word_t wdata;
+    keep_t strb = 4'hF;
+    word_t rdata;
+    bit slverr;
+    bit done;
+    int waits;
+    bit check = 1;
+  endclass
+
+  class mtm_apb_master;
+    mtm_apb_txn queue[$];
+    mtm_apb_txn current;
+    bit access;
+
+    bit psel;
+    bit penable;
+    bit pwrite;
+    logic [ApbAddrW-1:0] paddr;
+    word_t pwdata;
+    keep_t pstrb;
+    logic [2:0] pprot;
+
+    function new();
+      psel = 0;
+      penable = 0;
+      pwrite = 0;
+      paddr = '0;
+      pwdata = '0;
+      pstrb = '0;
+      pprot = '0;
+    endfunction
+
+    function mtm_apb_txn sample (bit pready, word_t prdata, bit pslverr);
+      mtm_apb_txn done;
+      done = null;
+      if (access) begin
+        if (pready) begin
+          current.rdata = prdata;
+          current.slverr = pslverr;
+          current.done = 1;
+          done = current;
+          current = null;
+          access = 0;
+        end else begin
+          current.waits++;
+        end
+      end
+      return done;
+    endfunction
+
+    function void step();
+      if (current != null) begin
+        access  = 1;
+        penable = 1;
+      end else if (queue.size() > 0) begin
+        current = queue.pop_front();
+        access = 0;
+        psel = 1;
+        penable = 0;
+        pwrite = current.write;
+        paddr = ApbAddrW'(current.addr);
+        pwdata = current.write ? current.wdata : word_t'($urandom);
+        pstrb = current.write ? current.strb : '0;
+        pprot = 3'($urandom);
+      end else begin
+        psel = 0;
+        penable = 0;
+        pwrite = 1'($urandom);
+        paddr = ApbAddrW'($urandom);
+        pwdata = $urandom;
+        pstrb = keep_t'($urandom);
+      end
+    endfunction
+
+    function void abort();
+      if (current != null) begin
+        current.done   = 1;
+        current.slverr = 1;
+        current.check  = 0;
+      end
+      current = null;
+      access = 0;
+      psel = 0;
+      penable = 0;
+    endfunction
+  endclass
+
+  class mtm_ingress_obs;
+    int src;
+    word_t words[$];
+    keep_t keeps[$];
+    ing_user_t user;
+    bit fcs_error;
+    bit enabled;
+    bit stream_en;
+    int stream_len;
+    longint first_cycle;
+    longint second_cycle;
+    longint last_cycle;
+    itime_t itime;
+  endclass
+
+  class mtm_expect;
+    int unsigned id;
+    int src;
+    int dst;
+    bit cls;
+    int stream;
+    byte unsigned data[$];
+    int loose_words = -1;
+    bit errored;
+    bit ingress_error;
+    bit may_drop;
+    bit may_skip;
+    int directive;
+    longint first_cycle;
+    longint second_cycle;
+    longint last_cycle;
+    itime_t itime;
+    bit delivered;
+    bit missing;
+    longint first_valid;
+    longint latency;
+    int in_len;
+
+    function string describe();
+      return $sformatf(
+          "frame %0d %0d->%0d %0s stream %0d len %0d first beat %0d%0s",
+          id,
+          src,
+          dst,
+          cls ? "sched" : "be",
+          stream,
+          in_len,
+          first_cycle,
+          errored ? " errored" : ""
+      );
+    endfunction
+  endclass
+
+  class mtm_ref_model;
+    // register copy
+    logic [NumPorts-1:0] ingress_en;
+    logic [NumPorts-1:0] egress_en;
+    bit stream_en[NumStreams];
+    int stream_len[NumStreams];
+
+    // frame accounting since reset or the last counter clear
+    bit discard_pending[NumPorts];
+    int ing_count[NumPorts][IngCounters];
+    int egr_count[NumPorts][EgrCounters];
+    int multicast[NumPorts];
+    int expected_from[NumPorts];
+    int errored_sched_out[NumPorts];
+    int frames_out[NumPorts];
+
+    mtm_expect by_id[int unsigned];
+    mtm_expect flows[2*NumPorts*NumPorts][$];
+    mtm_expect all[$];
+    mtm_egress_frame parked[$];
+    int pending;
+    int directive[int unsigned];
+    bit no_loss;
+    bit be_full_allowed;
+    bit check_latency;
+    int ing_last[NumPorts][IngCounters];
+    int egr_last[NumPorts][EgrCounters];
+
+    function new();
+      reset_registers();
+      clear_accounting();
+    endfunction
+
+    function void reset_registers();
+      ingress_en = '1;
+      egress_en  = '1;
+      foreach (stream_en[s]) begin
+        stream_en[s]  = 0;
+        stream_len[s] = 0;
+      end
+    endfunction
+
+    function void clear_accounting();
+      foreach (ing_count[p, i]) ing_count[p][i] = 0;
+      foreach (egr_count[p, i]) egr_count[p][i] = 0;
+      foreach (multicast[p]) begin
+        multicast[p] = 0;
+        expected_from[p] = 0;
+        errored_sched_out[p] = 0;
+        frames_out[p] = 0;
+      end
+      by_id.delete();
+      foreach (flows[k]) flows[k].delete();
+      all.delete();
+      pending = 0;
+    endfunction
+
+    // frames in flight are lost, counters and registers return to reset values
+    function void reset();
+      foreach (parked[i])
+      mtm_log::error($sformatf(
+                     "egress port %0d sent a frame (id %0d) that never arrived at an ingress",
+                     parked[i].port,
+                     frame_id(
+                         parked[i].words
+                     )
+                     ));
+      parked.delete();
+      reset_registers();
+      clear_accounting();
+      foreach (discard_pending[p]) discard_pending[p] = 1;
+    endfunction
+
+    static function int unsigned frame_id(const ref word_t words[$]);
+      if (words.size() < 2) return 0;
+      return {words[1][15:0], words[0][31:16]};
+    endfunction
+
+    function int flow_key(int src, int dst, bit cls);
+      return (src * NumPorts + dst) * 2 + int'(cls);
+    endfunction
+
+    function void predict(mtm_ingress_obs obs);
+      int p;
+      int beats;
+      int length;
+      int dest_count;
+      int limit_words;
+      bit keep_ok;
+      int first_bad;
+      bit cls;
+      int stream;
+      mtm_expect e;
+      int unsigned id;
+
+      p = obs.src;
+      if (discard_pending[p]) begin
+        discard_pending[p] = 0;
+        ing_count[p][CntResetDiscard]++;
+        return;
+      end
+      if (!obs.enabled) return;
+
+      // frame shape
+      beats = obs.words.size();
+      keep_ok = 1;
+      first_bad = -1;
+      for (int k = 0; k < beats; k++) begin
+        if ((k < beats - 1) ? (obs.keeps[k] != 4'hF) : !keep_is_tail(obs.keeps[k])) begin
+          keep_ok = 0;
+          if (first_bad < 0) first_bad = k;
+        end
+      end
+      length = WordBytes * (beats - 1) + (keep_ok ? $countones(obs.keeps[beats-1]) : WordBytes);
+      cls = obs.user.cls;
+      stream = int'(obs.user.stream);
+      dest_count = $countones(obs.user.dest);
+
+      // classification, first matching row
+      if (dest_count == 0 || (cls && dest_count > 1)) begin
+        ing_count[p][CntBadDest]++;
+        return;
+      end
+      if (cls && !obs.stream_en) begin
+        ing_count[p][CntBadStream]++;
+        return;
+      end
+
+      e = new();
+      e.src = p;
+      e.cls = cls;
+      e.stream = cls ? stream : -1;
+      e.first_cycle = obs.first_cycle;
+      e.second_cycle = obs.second_cycle;
+      e.last_cycle = obs.last_cycle;
+      e.itime = obs.itime;
+      e.in_len = length;
+      for (int i = 0; i < NumPorts; i++) if (obs.user.dest[i]) e.dst = i;
+
+      if (!cls) begin
+        if (length > MaxFrameBytes) ing_count[p][CntOversize]++;
+        else if (length < MinFrameBytes) ing_count[p][CntRunt]++;
+        else if (!keep_ok) ing_count[p][CntBadTkeep]++;
+        else if (obs.fcs_error) ing_count[p][CntFcsError]++;
+        else if (dest_count > 1) multicast[p]++;
+        else begin
+          e.may_drop = !no_loss || be_full_allowed;
+          for (int k = 0; k < beats; k++)
+          for (int b = 0; b < WordBytes; b++)
+          if (k < beats - 1 || obs.keeps[k][b]) e.data.push_back(obs.words[k][8*b+:8]);
+          add(e);
+        end
+        return;
+      end
+
+      // scheduled: forwarded, errored when anything went wrong
+      limit_words = (obs.stream_len + WordBytes - 1) / WordBytes;
+      e.may_drop  = !no_loss;
+      if (beats > limit_words) begin
+        ing_count[p][CntTruncated]++;
+        e.ingress_error = 1;
+        if (first_bad >= 0 && first_bad < limit_words) e.loose_words = first_bad;
+        for (int k = 0; k < limit_words; k++)
+        for (int b = 0; b < WordBytes; b++) e.data.push_back(obs.words[k][8*b+:8]);
+      end else begin
+        if (!keep_ok) e.loose_words = first_bad;
+        if (length < MinFrameBytes) begin
+          ing_count[p][CntRunt]++;
+          e.ingress_error = 1;
+        end else if (!keep_ok) begin
+          ing_count[p][CntBadTkeep]++;
+          e.ingress_error = 1;
+        end else if (obs.fcs_error) begin
+          ing_count[p][CntFcsError]++;
+          e.ingress_error = 1;
+        end
+        for (int k = 0; k < beats; k++)
+        for (int b = 0; b < WordBytes; b++)
+        if (k < beats - 1 || !keep_ok || obs.keeps[k][b]) e.data.push_back(obs.words[k][8*b+:8]);
+      end
+      e.errored  = e.ingress_error;
+      e.may_skip = e.ingress_error;
+      add(e);
+    endfunction
+
+    function void add(mtm_expect e);
+      e.id = (e.data.size() >= 6) ? frame_id_bytes(e.data) : 0;
+      if (e.id == 0 || by_id.exists(e.id)) begin
+        mtm_log::error($sformatf("stimulus frame without a unique identifier: %0s", e.describe()));
+        return;
+      end
+      if (directive.exists(e.id)) e.directive = directive[e.id];
+      if (e.directive == MustDeliver) begin
+        e.may_drop = 0;
+        e.may_skip = 0;
+      end
+      by_id[e.id] = e;
+      flows[flow_key(e.src, e.dst, e.cls)].push_back(e);
+      all.push_back(e);
+      expected_from[e.src]++;
+      pending++;
+
+      // egress frames seen before their ingress ended
+      for (int i = 0; i < parked.size(); i++) begin
+        if (frame_id(parked[i].words) == e.id) begin
+          mtm_egress_frame frame = parked[i];
+          parked.delete(i);
+          check(frame, e);
+          break;
+        end
+      end
+    endfunction
+
+    static function int unsigned frame_id_bytes(const ref byte unsigned data[$]);
+      return {data[5], data[4], data[3], data[2]};
+    endfunction
+
+    function void deliver(mtm_egress_frame frame);
+      int unsigned id;
+      frames_out[frame.port]++;
+      id = frame_id(frame.words);
+      if (!by_id.exists(id)) begin
+        parked.push_back(frame);
+        return;
+      end
+      check(frame, by_id[id]);
+    endfunction
+
+    function void check(mtm_egress_frame frame, mtm_expect e);
+      int key;
+      int beats;
+      byte unsigned seen[$];
+      bit errored;
+      bit keep_ok;
+      int compare_bytes;
+
+      if (e.delivered) begin
+        mtm_log::error($sformatf("port %0d sent %0s a second time", frame.port, e.describe()));
+        return;
+      end
+      if (e.missing) begin
+        mtm_log::error($sformatf(
+                       "port %0d sent %0s after a later frame of its flow", frame.port, e.describe()
+                       ));
+        return;
+      end
+      if (frame.port != e.dst) begin
+        mtm_log::error($sformatf("%0s left on port %0d", e.describe(), frame.port));
+        return;
+      end
+
+      // flow order: everything ahead of this frame is now missing
+      key = flow_key(e.src, e.dst, e.cls);
+      while (flows[key].size() > 0 && flows[key][0] != e) begin
+        mtm_expect gone = flows[key].pop_front();
+        gone.missing = 1;
+        pending--;
+        if (!gone.may_drop && !gone.may_skip)
+          mtm_log::error($sformatf(
+                         "%0s is missing, %0s arrived behind it", gone.describe(), e.describe()));
+      end
+      if (flows[key].size() > 0) void'(flows[key].pop_front());
+      e.delivered = 1;
+      pending--;
+      e.first_valid = frame.first_valid;
+      e.latency = frame.first_valid - e.first_cycle;
+
+      if (e.directive == MustSkip)
+        mtm_log::error($sformatf("%0s should have been skipped but was sent", e.describe()));
+
+      // beats and bytes
+      beats   = frame.words.size();
+      keep_ok = 1;
+      for (int k = 0; k < beats; k++) begin
+        if ((k < beats - 1) ? (frame.keeps[k] != 4'hF) : !keep_is_tail(frame.keeps[k])) keep_ok = 0;
+        for (int b = 0; b < WordBytes; b++)
+        if (k < beats - 1 || frame.keeps[k][b]) seen.push_back(frame.words[k][8*b+:8]);
+        if (frame.users[k].itime != e.itime)
+          mtm_log::error(
+              $sformatf(
+              "%0s beat %0d itime %0d, expected %0d", e.describe(), k, frame.users[k].itime, e.itime
+              ));
+      end
+      if (!keep_ok)
+        mtm_log::error($sformatf("%0s sent with an illegal tkeep pattern", e.describe()));
+
+      if (e.loose_words >= 0) begin
+        compare_bytes = WordBytes * e.loose_words;
+        if (seen.size() < compare_bytes)
+          mtm_log::error($sformatf(
+                         "%0s sent with %0d bytes, at least %0d expected",
+                         e.describe(),
+                         seen.size(),
+                         compare_bytes
+                         ));
+      end else begin
+        compare_bytes = e.data.size();
+        if (seen.size() != e.data.size())
+          mtm_log::error(
+              $sformatf(
+              "%0s sent with %0d bytes, expected %0d", e.describe(), seen.size(), e.data.size()));
+      end
+      for (int i = 0; i < compare_bytes && i < seen.size(); i++) begin
+        if (seen[i] != e.data[i]) begin
+          mtm_log::error($sformatf(
+                         "%0s byte %0d is %02x, expected %02x", e.describe(), i, seen[i], e.data[i]
+                         ));
+          break;
+        end
+      end
+
+      // errored flag on the last beat
+      errored = frame.users[beats-1].errored;
+      if (errored && !e.errored && frame.underrun_cycles == 0)
+        mtm_log::error($sformatf("%0s marked errored without a cause", e.describe()));
+      if (!errored && (e.errored || frame.underrun_cycles > 0))
+        mtm_log::error($sformatf(
+                       "%0s not marked errored (ingress error %0d, underrun cycles %0d)",
+                       e.describe(),
+                       e.ingress_error,
+                       frame.underrun_cycles
+                       ));
+      if (e.cls && e.ingress_error) errored_sched_out[e.dst]++;
+      e.data.delete();
+    endfunction
+
+    // at the end of a test, with every counter read over APB
+    function void final_check(int ing_read[NumPorts][IngCounters],
+                              int egr_read[NumPorts][EgrCounters], int underrun_frames[NumPorts],
+                              int underrun_cycles[NumPorts]);
+      int missing_be[NumPorts];
+      int missing_sched[NumPorts];
+      int missing_sched_err_src[NumPorts];
+      int missing_sched_err_dst[NumPorts];
+      int total_sched_missing;
+      int total_sched_counted;
+      int resource;
+      int lost;
+
+      foreach (missing_be[p]) begin
+        missing_be[p] = 0;
+        missing_sched[p] = 0;
+        missing_sched_err_src[p] = 0;
+        missing_sched_err_dst[p] = 0;
+      end
+      lost = 0;
+      ing_last = ing_read;
+      egr_last = egr_read;
+      foreach (parked[i])
+      mtm_log::error($sformatf(
+                     "port %0d sent an unknown frame (id %0d, %0d beats)",
+                     parked[i].port,
+                     frame_id(
+                         parked[i].words
+                     ),
+                     parked[i].words.size()
+                     ));
+      parked.delete();
+
+      foreach (all[i]) begin
+        mtm_expect e = all[i];
+        if (e.delivered) continue;
+        e.missing = 1;
+        if (e.directive == MustDeliver || (!e.may_drop && !e.may_skip)) begin
+          if (lost < 10) mtm_log::error($sformatf("%0s never arrived", e.describe()));
+          lost++;
+        end
+        if (!e.cls) missing_be[e.src]++;
+        else if (!e.ingress_error) missing_sched[e.src]++;
+        else begin
+          missing_sched_err_src[e.src]++;
+          missing_sched_err_dst[e.dst]++;
+        end
+      end
+      if (lost > 0) mtm_log::error($sformatf("%0d frames lost in total", lost));
+
+      total_sched_missing = 0;
+      total_sched_counted = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        foreach (ing_count[p][i]) begin
+          if (i inside {CntRingDrop, CntPoolFull, CntBeFull, CntSchedFull, CntStagingFull, CntFrameIn})
+            continue;
+          if (ing_read[p][i] != ing_count[p][i])
+            mtm_log::error($sformatf(
+                           "ingress %0d counter %0s is %0d, expected %0d",
+                           p,
+                           ing_counter_name(
+                               i
+                           ),
+                           ing_read[p][i],
+                           ing_count[p][i]
+                           ));
+        end
+
+        // resource drops
+        resource = ing_read[p][CntStagingFull] + ing_read[p][CntBeFull] + ing_read[p][CntPoolFull];
+        if (no_loss && (resource - (be_full_allowed ? ing_read[p][CntBeFull] : 0) != 0 ||
+                        ing_read[p][CntSchedFull] != 0))
+          mtm_log::error($sformatf(
+                         "ingress %0d dropped frames for lack of room (staging %0d be %0d pool %0d sched %0d)",
+                         p,
+                         ing_read[p][CntStagingFull],
+                         ing_read[p][CntBeFull],
+                         ing_read[p][CntPoolFull],
+                         ing_read[p][CntSchedFull]
+                         ));
+        if (ing_read[p][CntRingDrop] > multicast[p] ||
+            resource + ing_read[p][CntRingDrop] != missing_be[p] + multicast[p])
+          mtm_log::error($sformatf(
+                         "ingress %0d: %0d best-effort frames missing and %0d multicast, counted staging_full %0d be_full %0d pool_full %0d ring_drop %0d",
+                         p,
+                         missing_be[p],
+                         multicast[p],
+                         ing_read[p][CntStagingFull],
+                         ing_read[p][CntBeFull],
+                         ing_read[p][CntPoolFull],
+                         ing_read[p][CntRingDrop]
+                         ));
+        if (ing_read[p][CntSchedFull] < missing_sched[p] ||
+            ing_read[p][CntSchedFull] > missing_sched[p] + missing_sched_err_src[p])
+          mtm_log::error($sformatf(
+                         "ingress %0d: %0d scheduled frames missing (%0d more errored), sched_full %0d",
+                         p,
+                         missing_sched[p],
+                         missing_sched_err_src[p],
+                         ing_read[p][CntSchedFull]
+                         ));
+        total_sched_missing += missing_sched[p] + missing_sched_err_src[p];
+        total_sched_counted += ing_read[p][CntSchedFull] + egr_read[p][CntCtSkipped];
+
+        if (ing_read[p][CntFrameIn] != expected_from[p] + multicast[p] - resource
+                                       - ing_read[p][CntSchedFull] - ing_read[p][CntRingDrop])
+          mtm_log::error($sformatf(
+                         "ingress %0d frame_in is %0d, expected %0d",
+                         p,
+                         ing_read[p][CntFrameIn],
+                         expected_from[p] + multicast[p] - resource -
+                                   ing_read[p][CntSchedFull] - ing_read[p][CntRingDrop]
+                         ));
+
+        // egress
+        if (egr_read[p][CntCtSkipped] > missing_sched_err_dst[p])
+          mtm_log::error($sformatf(
+                         "egress %0d ct_skipped is %0d, only %0d errored frames missing",
+                         p,
+                         egr_read[p][CntCtSkipped],
+                         missing_sched_err_dst[p]
+                         ));
+        if (egr_read[p][CntCtErrored] != errored_sched_out[p])
+          mtm_log::error($sformatf(
+                         "egress %0d ct_errored is %0d, expected %0d",
+                         p,
+                         egr_read[p][CntCtErrored],
+                         errored_sched_out[p]
+                         ));
+        if (egr_read[p][CntFrameOut] != frames_out[p])
+          mtm_log::error($sformatf(
+                         "egress %0d frame_out is %0d, expected %0d",
+                         p,
+                         egr_read[p][CntFrameOut],
+                         frames_out[p]
+                         ));
+        if (egr_read[p][CntUnderrun] < underrun_frames[p] ||
+            egr_read[p][CntUnderrun] > underrun_cycles[p])
+          mtm_log::error($sformatf(
+                         "egress %0d underrun is %0d, the MAC saw %0d frames and %0d cycles",
+                         p,
+                         egr_read[p][CntUnderrun],
+                         underrun_frames[p],
+                         underrun_cycles[p]
+                         ));
+        if (no_loss && underrun_cycles[p] != 0)
+          mtm_log::error($sformatf("egress %0d underran in %0d frames", p, underrun_frames[p]));
+        if (egr_read[p][CntTooLong] != 0)
+          mtm_log::error($sformatf(
+                         "egress %0d too_long is %0d with open gates", p, egr_read[p][CntTooLong]));
+      end
+      if (total_sched_counted != total_sched_missing)
+        mtm_log::error($sformatf(
+                       "%0d scheduled frames missing, sched_full plus ct_skipped is %0d",
+                       total_sched_missing,
+                       total_sched_counted
+                       ));
+    endfunction
+  endclass
+
+  // time input, one call per cycle
+  class mtm_timebase;
+    virtual function logic [71:0] next(longint now, logic [71:0] current);
+      return current + 72'd4000;
+    endfunction
+  endclass
+
+  class mtm_env;
+    mtm_ingress_mac ingress[NumPorts];
+    mtm_egress_mac egress[NumPorts];
+    mtm_traffic traffic[NumPorts];
+    mtm_apb_master apb;
+    mtm_ref_model model;
+    mtm_ingress_obs ingress_obs[NumPorts];
+    mtm_timebase timebase;
+
+    longint now;
+    logic [63:0] time_ns;
+    logic [7:0] time_frac;
+    bit [2:0] reset_history;
+    int low_edges;
+    bit in_reset;
+    longint first_cycle_out;
+    longint last_activity;
+    longint cycle_limit;
+    int resets;
+    bit burst_after_reset;
+    logic [NumPorts-1:0] first_cycle_beats;
+
+    // egress stability
+    bit held_valid[NumPorts];
+    word_t held_data[NumPorts];
+    keep_t held_keep[NumPorts];
+    bit held_last[NumPorts];
+    egr_user_t held_user[NumPorts];
+
+    // drive values
+    logic [NumPorts-1:0] s_tvalid;
+    word_t [NumPorts-1:0] s_tdata;
+    keep_t [NumPorts-1:0] s_tkeep;
+    logic [NumPorts-1:0] s_tlast;
+    ing_user_t [NumPorts-1:0] s_tuser;
+    logic [NumPorts-1:0] m_tready;
+
+    function new(longint cycle_limit);
+      for (int p = 0; p < NumPorts; p++) begin
+        ingress[p] = new(p);
+        egress[p] = new(p);
+        traffic[p] = null;
+        held_valid[p] = 0;
+      end
+      apb = new();
+      model = new();
+      timebase = new();
+      this.cycle_limit = cycle_limit;
+      now = 0;
+      time_ns = {32'($urandom), 32'($urandom)};
+      time_frac = 8'($urandom);
+      reset_history = '0;
+      low_edges = 0;
+      in_reset = 0;
+      first_cycle_out = -1;
+      last_activity = 0;
+      drive();
+    endfunction
+
+    function void drive();
+      for (int p = 0; p < NumPorts; p++) begin
+        s_tvalid[p] = ingress[p].valid;
+        s_tdata[p]  = ingress[p].data;
+        s_tkeep[p]  = ingress[p].keep;
+        s_tlast[p]  = ingress[p].last;
+        s_tuser[p]  = ingress[p].user;
+        m_tready[p] = egress[p].ready;
+      end
+    endfunction
+
+    function bit ingress_idle();
+      for (int p = 0; p < NumPorts; p++) begin
+        if (!ingress[p].idle()) return 0;
+        if (traffic[p] != null && traffic[p].has_next()) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void enter_reset();
+      resets++;
+      model.reset();
+      for (int p = 0; p < NumPorts; p++) begin
+        egress[p].abort();
+        ingress_obs[p] = null;
+        held_valid[p]  = 0;
+      end
+      apb.abort();
+    endfunction
+
+    function void tick(bit rst_n, logic [NumPorts-1:0] s_tready, logic [NumPorts-1:0] m_tvalid,
+                       word_t [NumPorts-1:0] m_tdata, keep_t [NumPorts-1:0] m_tkeep,
+                       logic [NumPorts-1:0] m_tlast, egr_user_t [NumPorts-1:0] m_tuser, bit pready,
+                       word_t prdata, bit pslverr);
+      mtm_apb_txn txn;
+      mtm_egress_frame frame;
+      bit reset_now;
+      bit launch;
+
+      mtm_log::now = now;
+      if (now > cycle_limit) $fatal(1, "watchdog: cycle limit %0d reached", cycle_limit);
+
+      reset_history = {reset_history[1:0], rst_n};
+      reset_now = reset_history != 3'b111;
+      low_edges = rst_n ? 0 : low_edges + 1;
+
+      if (reset_now) begin
+        if (!in_reset) enter_reset();
+        in_reset = 1;
+        // the first edge after rst_ni falls is not checked, because a synchronizer whose random
+        // initial output is already low gives no reset edge in zero-delay simulation, so the flops
+        // clear only at that clock edge, while in silicon the reset acts at once
+        if (low_edges != 1 && (s_tready != '0 || m_tvalid != '0 || pready))
+          mtm_log::error(
+              $sformatf(
+              "outputs active in reset: tready %h tvalid %h pready %b", s_tready, m_tvalid, pready
+              ));
+      end else begin
+        if (in_reset) begin
+          first_cycle_out   = now;
+          first_cycle_beats = '0;
+        end
+        in_reset = 0;
+        if (s_tready != '1)
+          mtm_log::error($sformatf("s_axis_tready_o low outside reset: %h", s_tready));
+
+        for (int p = 0; p < NumPorts; p++) begin
+          // ingress monitor
+          if (s_tvalid[p] && s_tready[p]) begin
+            last_activity = now;
+            if (now == first_cycle_out) first_cycle_beats[p] = 1;
+            if (ingress_obs[p] == null) begin
+              ingress_obs[p] = new();
+              ingress_obs[p].src = p;
+              ingress_obs[p].user = s_tuser[p];
+              ingress_obs[p].first_cycle = now;
+              ingress_obs[p].itime = time_ns[ITimeLsb+:ITimeW];
+              ingress_obs[p].enabled = model.ingress_en[p];
+              ingress_obs[p].stream_en = model.stream_en[s_tuser[p].stream];
+              ingress_obs[p].stream_len = model.stream_len[s_tuser[p].stream];
+            end
+            if (ingress_obs[p].words.size() == 1) ingress_obs[p].second_cycle = now;
+            ingress_obs[p].words.push_back(s_tdata[p]);
+            ingress_obs[p].keeps.push_back(s_tkeep[p]);
+            if (s_tlast[p]) begin
+              ingress_obs[p].fcs_error  = s_tuser[p].fcs_error;
+              ingress_obs[p].last_cycle = now;
+              model.predict(ingress_obs[p]);
+              ingress_obs[p] = null;
+            end
+          end
+
+          // egress stability
+          if (held_valid[p] && (!m_tvalid[p] || m_tdata[p] != held_data[p] ||
+                                m_tkeep[p] != held_keep[p] || m_tlast[p] != held_last[p] ||
+                                m_tuser[p] != held_user[p]))
+            mtm_log::error($sformatf("egress %0d changed a beat before the MAC took it", p));
+          held_valid[p] = m_tvalid[p] && !m_tready[p];
+          held_data[p]  = m_tdata[p];
+          held_keep[p]  = m_tkeep[p];
+          held_last[p]  = m_tlast[p];
+          held_user[p]  = m_tuser[p];
+
+          // egress monitor
+          if (m_tvalid[p] && m_tready[p]) last_activity = now;
+          frame =
+              egress[p].sample(now, m_tvalid[p], m_tdata[p], m_tkeep[p], m_tlast[p], m_tuser[p]);
+          if (frame != null) model.deliver(frame);
+        end
+
+        txn = apb.sample(pready, prdata, pslverr);
+        if (txn != null) register_access(txn);
+      end
+
+      // next cycle, the last one in reset may launch a beat on every port and an APB access
+      launch = reset_now && reset_history[1:0] == 2'b11;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (traffic[p] != null && traffic[p].has_next() && ingress[p].queue.size() == 0)
+          ingress[p].queue.push_back(traffic[p].next());
+        if (launch && burst_after_reset) ingress[p].force_beat = 1;
+        ingress[p].step();
+        egress[p].step();
+      end
+      if (!reset_now || launch) apb.step();
+      drive();
+      {time_ns, time_frac} = timebase.next(now, {time_ns, time_frac});
+      now++;
+    endfunction
+
+    // register model, checked at the completion of every access
+    function void register_access(mtm_apb_txn txn);
+      bit expect_error;
+      bit compare;
+      word_t expect_data;
+      word_t mask;
+      int unsigned addr;
+      int unsigned offset;
+      int index;
+
+      addr = txn.addr;
+      expect_error = 0;
+      compare = 0;
+      mask = '1;
+      expect_data = '0;
+      if (!txn.check) return;
+      if (txn.write && txn.strb != 4'hF) expect_error = 1;
+
+      if (addr == RegId) begin
+        if (txn.write) expect_error = 1;
+        compare = 1;
+        expect_data = IdValue;
+      end else if (addr == RegBuild) begin
+        if (txn.write) expect_error = 1;
+        compare = 1;
+        expect_data = {8'h0, 8'(FixedBanks), 8'($clog2(NumBanks)), 8'(NumPorts)};
+      end else if (addr == RegIngressEn || addr == RegEgressEn) begin
+        compare = 1;
+        mask = word_t'({NumPorts{1'b1}});
+        if (txn.write && !expect_error) begin
+          if (addr == RegIngressEn) model.ingress_en = txn.wdata[NumPorts-1:0];
+          else model.egress_en = txn.wdata[NumPorts-1:0];
+        end
+        expect_data = (addr == RegIngressEn) ? word_t'(model.ingress_en) : word_t'(model.egress_en);
+      end else if (addr >= RegStream && addr < RegStream + 4 * NumStreams && addr[1:0] == 0) begin
+        index = (addr - RegStream) / 4;
+        compare = 1;
+        mask = 32'h8000_07FF;
+        if (txn.write && txn.wdata[31] && (int'(txn.wdata[10:0]) < MinFrameBytes ||
+                                           int'(txn.wdata[10:0]) > MaxFrameBytes))
+          expect_error = 1;
+        if (txn.write && !expect_error) begin
+          model.stream_en[index]  = txn.wdata[31];
+          model.stream_len[index] = int'(txn.wdata[10:0]);
+        end
+        expect_data = {model.stream_en[index], 20'h0, 11'(model.stream_len[index])};
+      end else if (addr >= RegIngCounter && addr < RegIngCounter + RegPortStride * NumPorts &&
+                   addr[1:0] == 0) begin
+        offset = (addr - RegIngCounter) % RegPortStride;
+        if (!(offset < 4 * IngCounters || (offset >= 'h40 && offset < 'h40 + 4 * EgrCounters)))
+          expect_error = 1;
+      end else begin
+        expect_error = 1;
+      end
+
+      if (txn.slverr != expect_error)
+        mtm_log::error($sformatf(
+                       "APB %0s 0x%04x data %08x strb %b: pslverr %b, expected %b",
+                       txn.write ? "write" : "read",
+                       addr,
+                       txn.wdata,
+                       txn.strb,
+                       txn.slverr,
+                       expect_error
+                       ));
+      if (!txn.write && !expect_error && compare && ((txn.rdata ^ expect_data) & mask) != 0)
+        mtm_log::error($sformatf(
+                       "APB read 0x%04x returned %08x, expected %08x (mask %08x)",
+                       addr,
+                       txn.rdata,
+                       expect_data,
+                       mask
+                       ));
+      if (txn.waits != 0)
+        mtm_log::error($sformatf("APB access to 0x%04x took %0d wait states", addr, txn.waits));
+    endfunction
+  endclass
+
+endpackage
