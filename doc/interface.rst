@@ -345,8 +345,13 @@ the longest best-effort window of the active gate list (less 18 ns) can never
 start, so the egress drops it from the head of its queue and counts it
 (too_long).
 
-A best-effort frame whose first beat is presented in cycle s goes before every
-scheduled frame that was not yet waiting with its gate open in cycle s - 1.
+While a complete best-effort frame waits at the head of an idle egress, the
+egress asks the guard band about it in every cycle, except in the two cycles
+after a frame start. It presents the frame's first beat in cycle c + 2, where c
+is the first cycle whose query is answered with a fit, so a frame starts in the
+first cycle of a window in which it fits. A best-effort frame whose first beat
+is presented in cycle s goes before every scheduled frame that was not yet
+waiting with its gate open in cycle s - 1.
 
 Scheduled frames
 ^^^^^^^^^^^^^^^^
@@ -483,8 +488,8 @@ Guard band
 
 The egress asks with ``query_i`` (valid, length L in bytes) in cycle c and sees
 ``be_fits`` and ``be_never_fits`` in cycle c + 1. It presents the first beat of
-a frame in cycle c + 2 at the earliest, so the frame is judged against the gate
-time of that cycle. A frame occupies the wire for W(L) = 8 x (8 + L + 12) ns,
+a fitting frame in cycle c + 2, so the frame is judged against the gate time of
+that cycle. A frame occupies the wire for W(L) = 8 x (8 + L + 12) ns,
 preamble and interframe gap included. The longest frame (1522 bytes) occupies
 it for 12,336 ns.
 

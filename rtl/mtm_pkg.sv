@@ -235,17 +235,19 @@ package mtm_pkg;
   endfunction
 
   // fixed segment striping
+  localparam int unsigned FixedShift = $clog2(FixedBanks);
+
   function automatic bank_t fixed_bank(queue_t q, vpos_t v);
-    return bank_t'(int'(q) * FixedBanks + int'(v) % FixedBanks);
+    return bank_t'((int'(q) << FixedShift) | (int'(v) & (FixedBanks - 1)));
   endfunction
 
   function automatic row_t fixed_row(vpos_t v);
-    return row_t'((int'(v) / FixedBanks) % BankWords);
+    return row_t'(int'(v) >> FixedShift);
   endfunction
 
   // words reserved for a frame, header included
   function automatic rsv_t words_of(len_t len_bytes);
-    return rsv_t'((int'(len_bytes) + WordBytes - 1) / WordBytes + 1);
+    return rsv_t'(((int'(len_bytes) + WordBytes - 1) >> 2) + 1);
   endfunction
 
 endpackage
