@@ -11,6 +11,8 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
 
 .PHONY: all lint test elab model clean
 
+include syn/synth.mk
+
 all: lint test elab
 
 # lint: verilator -Wall and slang on each shipped build
@@ -37,6 +39,8 @@ elab:
 # model: Murphi protocol models, outside CI
 model:
 	$(MAKE) -C dv/model BUILD_DIR=$(abspath $(BUILD_DIR))/model
+
+# synth: Yosys and OpenSTA on the large build (rules in syn/synth.mk), outside CI
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,286 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+SEQUENTIAL_PREFIXES = ("sg13g2_df", "sg13g2_sdf", "sg13g2_dl", "RM_IHPSG13_")
+PORT_TYPES = ("in", "out")
+PATH_LINE = re.compile(r"^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+\s+[v^]\s+(\S+)\s+\((\S+)\)\s*$")
+SLACK_LINE = re.compile(r"^\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)")
+ARRIVAL_LINE = re.compile(r"^\s*(-?[\d.]+)\s+data arrival time")
+CLOCK_LINE = re.compile(r"^\s*-?[\d.]+\s+-?[\d.]+\s+(?:[v^]\s+)?(?:clock \S+ \((?:rise|fall) edge\)"
+                        r"|clock network delay \((?:ideal|propagated)\)|input external delay)\s*$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_section(build, name):
+    path = build / name
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    text = path.read_text()
+    if not text.strip():
+        raise ReportError(f"{path}: empty")
+    return text
+
+
+def strip_name(name):
+    return name[1:] if name.startswith("\\") else name
+
+
+def base_name(module):
+    return module.split("$", 1)[0]
+
+
+def macro_area(sram_lib, cell, cache):
+    if cell not in cache:
+        matches = sorted(Path(sram_lib).glob(f"{cell}_slow_*.lib"))
+        if not matches:
+            raise ReportError(f"no slow Liberty file for {cell} in {sram_lib}")
+        found = re.search(r"^\s*area\s*:\s*([\d.]+)", matches[0].read_text(), re.M)
+        if not found:
+            raise ReportError(f"{matches[0]}: no area")
+        cache[cell] = float(found.group(1))
+    return cache[cell]
+
+
+def parse_stat(build, top, sram_lib, area_cache):
+    try:
+        stat = json.loads(read_section(build, "stat.json"))
+        modules = {strip_name(name): body for name, body in stat["modules"].items()}
+    except (json.JSONDecodeError, KeyError, TypeError) as error:
+        raise ReportError(f"{build / 'stat.json'}: cannot parse ({error})")
+    if top not in modules:
+        raise ReportError(f"{build / 'stat.json'}: no module {top}")
+
+    # instance count of every module, walking down from the top
+    children = {}
+    for name, body in modules.items():
+        counts = {strip_name(cell): count for cell, count in body["num_cells_by_type"].items()}
+        children[name] = {cell: count for cell, count in counts.items() if cell in modules}
+
+    multiplicity = {}
+
+    def instances(name):
+        if name not in multiplicity:
+            if name == top:
+                multiplicity[name] = 1
+            else:
+                multiplicity[name] = sum(
+                    instances(parent) * kids[name]
+                    for parent, kids in children.items()
+                    if name in kids
+                )
+        return multiplicity[name]
+
+    # stat gives hierarchical areas, so each module keeps only its own cells here
+    local_area = {}
+    for name, body in modules.items():
+        local_area[name] = float(body["area"]) - sum(
+            count * float(modules[child]["area"]) for child, count in children[name].items())
+
+    units = {}
+    macros = {}
+    for name, body in modules.items():
+        count = instances(name)
+        if count == 0:
+            continue
+        unit = base_name(name) if name != top or base_name(top) != "mtm_top" else "mtm_top (glue)"
+        row = units.setdefault(unit, {"instances": 0, "cells": 0, "macros": 0, "area": 0.0,
+                                      "macro_area": 0.0})
+        row["instances"] += count
+        row["area"] += count * local_area[name]
+        for cell, cells in body["num_cells_by_type"].items():
+            cell = strip_name(cell)
+            if cell in modules:
+                continue
+            if cell.startswith("RM_IHPSG13_"):
+                row["macros"] += count * cells
+                row["macro_area"] += count * cells * macro_area(sram_lib, cell, area_cache)
+                macros[cell] = macros.get(cell, 0) + count * cells
+            else:
+                row["cells"] += count * cells
+    return units, macros
+
+
+def parse_paths(build, name):
+    text = read_section(build, name)
+    blocks = text.split("Startpoint: ")[1:]
+    if not blocks:
+        raise ReportError(f"{build / name}: no path")
+    paths = []
+    for block in blocks:
+        lines = block.splitlines()
+        start = lines[0].split(" (")[0].strip()
+        end_index = next((index for index, line in enumerate(lines)
+                          if line.startswith("Endpoint: ")), None)
+        end_line = lines[end_index] if end_index is not None else None
+        slack = next((SLACK_LINE.match(line) for line in lines if SLACK_LINE.match(line)), None)
+        arrival = next((ARRIVAL_LINE.match(line) for line in lines if ARRIVAL_LINE.match(line)), None)
+        if end_line is None or slack is None or arrival is None:
+            raise ReportError(f"{build / name}: cannot parse the path from {start}")
+        end = end_line[len("Endpoint: "):].split(" (")[0].strip()
+        start_is_port = "input port" in " ".join(lines[:end_index])
+        end_is_port = "output port" in " ".join(lines[end_index:end_index + 2])
+
+        # combinational cells between launch and capture
+        combinational = []
+        rule = next((index for index, line in enumerate(lines) if line.startswith("-----")), None)
+        if rule is None:
+            raise ReportError(f"{build / name}: no table in the path from {start}")
+        for line in lines[rule + 1:]:
+            if ARRIVAL_LINE.match(line):
+                break
+            if not line.strip() or CLOCK_LINE.match(line):
+                continue
+            match = PATH_LINE.match(line)
+            if not match:
+                raise ReportError(f"{build / name}: cannot parse '{line.strip()}'")
+            pin, cell = match.groups()
+            instance = pin.rsplit("/", 1)[0]
+            if cell in PORT_TYPES or cell.startswith(SEQUENTIAL_PREFIXES):
+                continue
+            if instance not in combinational:
+                combinational.append(instance)
+        paths.append({"start": start, "end": end, "start_is_port": start_is_port,
+                      "end_is_port": end_is_port, "slack": float(slack.group(1)),
+                      "arrival": float(arrival.group(1)), "levels": len(combinational)})
+    return paths
+
+
+def parse_value(build, name, label):
+    text = read_section(build, name)
+    match = re.search(rf"^{label}\s+(-?[\d.]+)\s*$", text, re.M)
+    if not match:
+        raise ReportError(f"{build / name}: no '{label}' line")
+    return float(match.group(1))
+
+
+def parse_runtime(build):
+    text = read_section(build, "runtime.txt")
+    steps = {}
+    for line in text.splitlines():
+        match = re.fullmatch(r"(synth|sta) (\d+)", line.strip())
+        if not match:
+            raise ReportError(f"{build / 'runtime.txt'}: cannot parse '{line}'")
+        steps[match.group(1)] = int(match.group(2))
+    if set(steps) != {"synth", "sta"}:
+        raise ReportError(f"{build / 'runtime.txt'}: synth or sta time missing")
+    return steps
+
+
+def unit_of(point, is_port, top):
+    if is_port:
+        return "port"
+    if top != "mtm_top":
+        return top
+    match = re.search(r"u_([a-z_]+)", point.split("/", 1)[0]) if "/" in point else None
+    return "mtm_" + match.group(1) if match else top
+
+
+def table(headings, rows):
+    cells = [headings] + [[str(value) for value in row] for row in rows]
+    widths = [max(len(row[column]) for row in cells) for column in range(len(headings))]
+    lines = []
+    for index, row in enumerate(cells):
+        lines.append("  ".join(value.ljust(width) for value, width in zip(row, widths)).rstrip())
+        if index == 0:
+            lines.append("  ".join("-" * width for width in widths))
+    return lines
+
+
+def report_build(build, sram_lib, area_cache):
+    top = build.name
+    units, macros = parse_stat(build, top, sram_lib, area_cache)
+    paths = parse_paths(build, "paths.txt")
+    internal = parse_paths(build, "internal.txt")
+    per_unit = parse_paths(build, "units.txt")
+    wns = parse_value(build, "wns.txt", "wns max")
+    tns = parse_value(build, "tns.txt", "tns max")
+    worst = parse_value(build, "worst.txt", "worst slack max")
+    runtime = parse_runtime(build)
+
+    lines = [f"{top}", "", "Cells and area by unit", ""]
+    unit_rows = []
+    totals = {"cells": 0, "macros": 0, "area": 0.0, "macro_area": 0.0}
+    for unit in sorted(units):
+        row = units[unit]
+        unit_rows.append([unit, row["instances"], row["cells"], row["macros"],
+                          int(round(row['macro_area'])), int(round(row['area']))])
+        for key in totals:
+            totals[key] += row[key]
+    unit_rows.append(["total", "", totals["cells"], totals["macros"],
+                      int(round(totals['macro_area'])), int(round(totals['area']))])
+    lines += table(["Unit", "Instances", "Cells", "Macros", "Macro area (um2)", "Area (um2)"],
+                   unit_rows)
+    lines.append("")
+
+    macro_rows = [[cell, count, f"{area_cache[cell]:.2f}", f"{count * area_cache[cell]:.0f}"]
+                  for cell, count in sorted(macros.items())]
+    if macro_rows:
+        lines += ["Macros", ""]
+        lines += table(["Macro", "Count", "Area each (um2)", "Area (um2)"], macro_rows)
+        lines.append("")
+
+    lines += ["Timing at the slow corner, 15.625 ns clock", ""]
+    lines += table(["Result", "Value"], [
+        ["WNS (ns)", f"{wns:.3f}"],
+        ["TNS (ns)", f"{tns:.3f}"],
+        ["Worst slack (ns)", f"{worst:.3f}"],
+        ["Worst internal slack (ns)", f"{internal[0]['slack']:.3f}"],
+        ["Synthesis time (s)", runtime["synth"]],
+        ["STA time (s)", runtime["sta"]],
+    ])
+    lines.append("")
+
+    lines += ["Worst path into each unit", ""]
+    worst_rows = []
+    for path in sorted(per_unit, key=lambda path: path["slack"]):
+        worst_rows.append([unit_of(path["end"], path["end_is_port"], top), f"{path['slack']:.3f}",
+                          path["levels"], unit_of(path["start"], path["start_is_port"], top),
+                          path["start"], path["end"]])
+    lines += table(["To unit", "Slack", "Levels", "From unit", "Startpoint", "Endpoint"],
+                   worst_rows)
+    lines.append("")
+
+    lines += ["Worst paths", ""]
+    path_rows = []
+    for path in paths:
+        path_rows.append([f"{path['slack']:.3f}", f"{path['arrival']:.3f}", path["levels"],
+                          unit_of(path["start"], path["start_is_port"], top), path["start"],
+                          unit_of(path["end"], path["end_is_port"], top), path["end"]])
+    lines += table(["Slack", "Arrival", "Levels", "From unit", "Startpoint", "To unit", "Endpoint"],
+                   path_rows)
+    lines.append("")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sram-lib", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("builds", nargs="+", type=Path)
+    args = parser.parse_args()
+
+    area_cache = {}
+    lines = []
+    failed = False
+    for build in args.builds:
+        try:
+            lines += report_build(build, args.sram_lib, area_cache)
+        except ReportError as error:
+            print(f"report: {error}", file=sys.stderr)
+            lines += [f"{build.name}", "", f"failed: {error}", ""]
+            failed = True
+
+    Path(args.out).write_text("\n".join(lines))
+    print("\n".join(lines))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
