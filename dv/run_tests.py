@@ -85,6 +85,9 @@ def main():
                      plusargs, rf"^TEST {re.escape(name.split('.')[0])} PASS"))
     if opts.only:
         jobs = [job for job in jobs if re.search(opts.only, job[0])]
+    scripts = [("header_map", ["python3", "dv/tests/header/check_header.py"])]
+    if opts.only:
+        scripts = [s for s in scripts if re.search(opts.only, s[0])]
 
     # build each binary once
     targets = {}
@@ -113,6 +116,15 @@ def main():
             futures.append(pool.submit(run, name, binaries[target], plusargs, pattern, log,
                                        opts.timeout))
         results += [f.result() for f in futures]
+
+    # script checks
+    for name, cmd in scripts:
+        log = BUILD / f"{name}.log"
+        with open(log, "w") as out:
+            result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        text = log.read_text()
+        ok = result.returncode == 0 and re.search(r"^PASS$", text, re.M)
+        results.append((name, bool(ok), "" if ok else "mismatch or error"))
 
     passed = failed = 0
     unexpected = []

@@ -53,4 +53,35 @@ enum mtm_egr_counter {
   MTM_EGR_FRAME_OUT = 4
 };
 
+/* gate window of port p */
+#define MTM_GATE_BASE(p)          (0x8000u + 0x400u * (uint32_t)(p))
+#define MTM_GATE_ENTRY(p, i)      (MTM_GATE_BASE(p) + 4u * (uint32_t)(i))
+#define MTM_GATE_ENTRY_COUNT      64u
+#define MTM_GATE_ENTRY_OFFSET_MASK 0x3FFFFFFFu
+#define MTM_GATE_ENTRY_SCHED_OPEN 0x40000000u
+#define MTM_GATE_ENTRY_BE_OPEN    0x80000000u
+#define MTM_GATE_BASE_LO(p)       (MTM_GATE_BASE(p) + 0x100u)
+#define MTM_GATE_BASE_HI(p)       (MTM_GATE_BASE(p) + 0x104u)
+#define MTM_GATE_CYCLE(p)         (MTM_GATE_BASE(p) + 0x108u)
+#define MTM_GATE_LENGTH(p)        (MTM_GATE_BASE(p) + 0x10Cu)
+#define MTM_GATE_CONTROL(p)       (MTM_GATE_BASE(p) + 0x110u)
+#define MTM_GATE_CONTROL_ENABLE   0x1u
+#define MTM_GATE_CONTROL_COMMIT   0x2u
+#define MTM_GATE_CONTROL_CANCEL   0x4u
+#define MTM_GATE_STATUS(p)        (MTM_GATE_BASE(p) + 0x114u)
+#define MTM_GATE_STATUS_ACTIVE    0x001u
+#define MTM_GATE_STATUS_ACTIVE_LIST 0x002u
+#define MTM_GATE_STATUS_PENDING   0x004u
+#define MTM_GATE_STATUS_REFUSED   0x008u
+#define MTM_GATE_STATUS_BASE_PAST 0x010u
+#define MTM_GATE_STATUS_SHORT_ENTRY 0x020u
+#define MTM_GATE_STATUS_BAD_ORDER 0x040u
+#define MTM_GATE_STATUS_BAD_CYCLE 0x080u
+#define MTM_GATE_STATUS_BAD_LENGTH 0x100u
+#define MTM_GATE_ACT_BASE_LO(p)   (MTM_GATE_BASE(p) + 0x118u)
+#define MTM_GATE_ACT_BASE_HI(p)   (MTM_GATE_BASE(p) + 0x11Cu)
+#define MTM_GATE_ACT_CYCLE(p)     (MTM_GATE_BASE(p) + 0x120u)
+#define MTM_GATE_ACT_LENGTH(p)    (MTM_GATE_BASE(p) + 0x124u)
+#define MTM_GATE_ACT_WINDOW(p)    (MTM_GATE_BASE(p) + 0x128u)
+
 #endif
