@@ -1,27 +1,2 @@
 +define+MTM_BUILD_SMALL
-rtl/mtm_pkg.sv
-rtl/mtm_gate_pkg.sv
-rtl/mtm_sram_sp.sv
-rtl/mtm_sram_2p.sv
-rtl/mtm_reset_sync.sv
-rtl/mtm_regs_counter.sv
-rtl/mtm_regs.sv
-rtl/mtm_ingress_ctfifo.sv
-rtl/mtm_ingress_staging.sv
-rtl/mtm_ingress.sv
-rtl/mtm_reserve_age.sv
-rtl/mtm_reserve_arb.sv
-rtl/mtm_reserve_sched.sv
-rtl/mtm_reserve_be.sv
-rtl/mtm_reserve.sv
-rtl/mtm_bankarray.sv
-rtl/mtm_egress_fifo.sv
-rtl/mtm_egress.sv
-rtl/mtm_gate_timebase.sv
-rtl/mtm_gate_store.sv
-rtl/mtm_gate_check.sv
-rtl/mtm_gate_resolve.sv
-rtl/mtm_gate_exec.sv
-rtl/mtm_gate_guard.sv
-rtl/mtm_gate.sv
-rtl/mtm_top.sv
+-f rtl/mtm_large.f
