@@ -21,7 +21,10 @@ module mtm_egress
     output bank_cmd_t    rd_cmd_o,
     input  word_t        rd_data_i,
     output gate_query_t  gate_query_o,
+    // be_fits already judges the best-effort gate at the first-beat cycle, so be_open is not used
+    /* verilator lint_off UNUSEDSIGNAL */
     input  gate_status_t gate_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output tx_start_t    tx_start_o,
     output logic         m_tvalid_o,
     input  logic         m_tready_i,
@@ -89,15 +92,6 @@ module mtm_egress
     return rsv_t'(len_bytes[LenW-1:2]) + rsv_t'(len_bytes[1:0] != 2'd0);
   endfunction
 
-  function automatic keep_t last_keep(logic [1:0] tail_bytes);
-    unique case (tail_bytes)
-      2'd1: return 4'b0001;
-      2'd2: return 4'b0011;
-      2'd3: return 4'b0111;
-      default: return 4'b1111;
-    endcase
-  endfunction
-
   function automatic age_t age_inc(age_t age);
     return (age == AgeMax) ? age : age + 1'b1;
   endfunction
@@ -135,23 +129,9 @@ module mtm_egress
   logic desc_rd_q, desc_rd_d;
   logic [1:0] desc_count_q, desc_count_d;
   rsv_t out_beat_q, out_beat_d;
-  logic out_underrun_q, out_underrun_d;
-  logic wire_q, wire_d;
-  rsv_t wire_taken_q, wire_taken_d;
-  rsv_t wire_due_q, wire_due_d;
-  logic [7:0] wire_phase_q, wire_phase_d;
   logic tx_start_q;
   logic asked_q;
   logic [OpenAgeW-1:0] open_age_q, open_age_d;
-  logic m_tvalid_q, m_tvalid_d;
-  word_t m_tdata_q, m_tdata_d;
-  keep_t m_tkeep_q, m_tkeep_d;
-  logic m_tlast_q, m_tlast_d;
-  egr_user_t m_tuser_q, m_tuser_d;
-  logic m_first_q, m_first_d;
-  class_e m_cls_q, m_cls_d;
-  len_t m_len_q, m_len_d;
-  egr_evt_t evt_q, evt_d;
 
   // egress fifo
   logic fifo_flush;
@@ -238,6 +218,7 @@ module mtm_egress
   logic head_valid;
   logic head_alone;
   logic out_free;
+  logic underrun_now;
   logic be_pending;
   logic be_asked;
   logic be_start;
@@ -246,19 +227,15 @@ module mtm_egress
   logic put_back;
   logic flush;
   vpos_t flush_ptr;
-  logic tx_start_now;
 
   assign head = desc_q[desc_rd_q];
   assign head_valid = (desc_count_q != '0);
   assign head_alone = (desc_count_q == 2'd1) && !head.started && !head.skip;
-  assign out_free = !m_tvalid_q || m_tready_i;
-  assign tx_start_now = m_tvalid_q && m_tready_i && m_first_q;
 
   assign be_pending = (head_alone && (head.cls == ClassBestEffort)) ||
       ((desc_count_q == '0) && (rd_state_q != RdIdle) && (rd_cls_q == ClassBestEffort));
   assign be_asked = asked_q && head_alone && (head.cls == ClassBestEffort);
-  assign be_start = be_asked && gate_status_i.be_open && gate_status_i.be_fits &&
-      !gate_status_i.be_never_fits && enable_i;
+  assign be_start = be_asked && gate_status_i.be_fits && !gate_status_i.be_never_fits && enable_i;
   assign be_drop = be_asked && gate_status_i.be_never_fits;
   assign preempt = be_pending && sched_waiting && !be_start && !be_drop;
   assign put_back = head_alone && (head.cls == ClassScheduled) && (head.age >= DecideAge) &&
@@ -507,8 +484,8 @@ module mtm_egress
   // best-effort query
   always_comb begin
     query_d = '{valid: 1'b0, len_bytes: head.len_bytes};
-    if (head_alone && (head.cls == ClassBestEffort) && be_complete && fifo_valid && !m_tvalid_q &&
-        enable_i && !tx_start_now && !tx_start_q && !flush && !be_start) begin
+    if (head_alone && (head.cls == ClassBestEffort) && be_complete && fifo_valid && !m_tvalid_o &&
+        enable_i && !tx_start_o.valid && !tx_start_q && !flush && !be_start) begin
       query_d.valid = 1'b1;
     end
   end
@@ -520,7 +497,6 @@ module mtm_egress
   logic start_window;
   logic pace_first;
   logic out_load;
-  logic underrun_now;
   logic [OpenAgeW-1:0] open_age;
   rsv_t beat_next;
   logic [PaceW-1:0] pace_words;
@@ -562,18 +538,14 @@ module mtm_egress
       (head.age >= DecideAge) && (open_age == OpenDecide);
   assign pace_first = start_window && !head.known && !head.passed && !head.refused;
 
-  // underrun in port terms, beat k due by first handshake + ceil(2.048 k)
-  assign underrun_now = wire_q && !m_tvalid_q && (wire_taken_q < wire_due_q);
-
   always_comb begin
-    out_start = 1'b0;
+    out_start  = 1'b0;
     out_refuse = 1'b0;
-    out_pass = 1'b0;
-    out_load = 1'b0;
-    fifo_pop = 1'b0;
-    desc_pop = 1'b0;
+    out_pass   = 1'b0;
+    out_load   = 1'b0;
+    fifo_pop   = 1'b0;
+    desc_pop   = 1'b0;
     out_beat_d = out_beat_q;
-    out_underrun_d = out_underrun_q || underrun_now;
 
     if (head_valid && !flush) begin
       if (head.skip) begin
@@ -598,7 +570,6 @@ module mtm_egress
 
     if (out_start) begin
       out_load = 1'b1;
-      out_underrun_d = 1'b0;
     end
     if (out_load) begin
       fifo_pop   = 1'b1;
@@ -615,69 +586,30 @@ module mtm_egress
 
   assign tail_start_now = out_start && (desc_count_q == 2'd1);
 
-  // beats due on the wire
-  always_comb begin
-    logic [8:0] phase_sum;
-    wire_d = wire_q;
-    wire_taken_d = wire_taken_q;
-    wire_due_d = wire_due_q;
-    wire_phase_d = wire_phase_q;
-    phase_sum = {1'b0, wire_phase_q} + 9'(PaceStep);
-    if (wire_q) begin
-      wire_phase_d = phase_sum[7:0];
-      if (phase_sum[8] && (wire_due_q != '1)) begin
-        wire_due_d = wire_due_q + 1'b1;
-      end
-    end
-    if (m_tvalid_q && m_tready_i) begin
-      wire_taken_d = wire_taken_q + 1'b1;
-      if (m_tlast_q) begin
-        wire_d = 1'b0;
-      end
-    end
-    if (tx_start_now) begin
-      wire_d = !m_tlast_q;
-      wire_taken_d = rsv_t'(1);
-      wire_due_d = rsv_t'(1);
-      wire_phase_d = 8'(PaceStep);
-    end
-  end
-
-  // output register
-  always_comb begin
-    m_tvalid_d = m_tvalid_q;
-    m_tdata_d = m_tdata_q;
-    m_tkeep_d = m_tkeep_q;
-    m_tlast_d = m_tlast_q;
-    m_tuser_d = m_tuser_q;
-    m_first_d = m_first_q;
-    m_cls_d = m_cls_q;
-    m_len_d = m_len_q;
-    if (out_free) begin
-      m_tvalid_d = out_load;
-      if (out_load) begin
-        m_tdata_d = fifo_data;
-        m_tlast_d = beat_last;
-        m_tkeep_d = beat_last ? last_keep(head.len_bytes[1:0]) : '1;
-        m_tuser_d.itime = head.itime;
-        m_tuser_d.errored = beat_last &&
-            (head.errored || (!out_start && (out_underrun_q || underrun_now)));
-        m_first_d = out_start;
-        m_cls_d = head.cls;
-        m_len_d = head.len_bytes;
-      end
-    end
-  end
-
-  // events
-  always_comb begin
-    evt_d = '0;
-    evt_d.too_long = be_drop;
-    evt_d.ct_skipped = reader_skip_evt;
-    evt_d.underrun = underrun_now && !out_underrun_q;
-    evt_d.ct_errored = out_load && beat_last && head.errored;
-    evt_d.frame_out = out_load && beat_last;
-  end
+  mtm_egress_out u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (out_load),
+      .first_i     (out_start),
+      .last_i      (beat_last),
+      .data_i      (fifo_data),
+      .cls_i       (head.cls),
+      .len_bytes_i (head.len_bytes),
+      .itime_i     (head.itime),
+      .errored_i   (head.errored),
+      .too_long_i  (be_drop),
+      .ct_skipped_i(reader_skip_evt),
+      .free_o      (out_free),
+      .underrun_o  (underrun_now),
+      .tx_start_o  (tx_start_o),
+      .m_tvalid_o  (m_tvalid_o),
+      .m_tready_i  (m_tready_i),
+      .m_tdata_o   (m_tdata_o),
+      .m_tkeep_o   (m_tkeep_o),
+      .m_tlast_o   (m_tlast_o),
+      .m_tuser_o   (m_tuser_o),
+      .evt_o       (evt_o)
+  );
 
   // descriptor queue
   always_comb begin
@@ -741,23 +673,9 @@ module mtm_egress
       desc_rd_q <= 1'b0;
       desc_count_q <= '0;
       out_beat_q <= '0;
-      out_underrun_q <= 1'b0;
-      wire_q <= 1'b0;
-      wire_taken_q <= '0;
-      wire_due_q <= '0;
-      wire_phase_q <= '0;
       tx_start_q <= 1'b0;
       asked_q <= 1'b0;
       open_age_q <= '0;
-      m_tvalid_q <= 1'b0;
-      m_tdata_q <= '0;
-      m_tkeep_q <= '0;
-      m_tlast_q <= 1'b0;
-      m_tuser_q <= '0;
-      m_first_q <= 1'b0;
-      m_cls_q <= ClassBestEffort;
-      m_len_q <= '0;
-      evt_q <= '0;
     end else begin
       rd_state_q <= rd_state_d;
       rd_cls_q <= rd_cls_d;
@@ -782,23 +700,9 @@ module mtm_egress
       desc_rd_q <= desc_rd_d;
       desc_count_q <= desc_count_d;
       out_beat_q <= out_beat_d;
-      out_underrun_q <= out_underrun_d;
-      wire_q <= wire_d;
-      wire_taken_q <= wire_taken_d;
-      wire_due_q <= wire_due_d;
-      wire_phase_q <= wire_phase_d;
-      tx_start_q <= tx_start_now;
+      tx_start_q <= tx_start_o.valid;
       asked_q <= query_q.valid && !flush;
       open_age_q <= open_age_d;
-      m_tvalid_q <= m_tvalid_d;
-      m_tdata_q <= m_tdata_d;
-      m_tkeep_q <= m_tkeep_d;
-      m_tlast_q <= m_tlast_d;
-      m_tuser_q <= m_tuser_d;
-      m_first_q <= m_first_d;
-      m_cls_q <= m_cls_d;
-      m_len_q <= m_len_d;
-      evt_q <= evt_d;
     end
   end
 
@@ -807,20 +711,6 @@ module mtm_egress
   assign be_release_o = release_q[ClassBestEffort];
   assign sched_release_o = release_q[ClassScheduled];
   assign gate_query_o = query_q;
-  assign m_tvalid_o = m_tvalid_q;
-  assign m_tdata_o = m_tdata_q;
-  assign m_tkeep_o = m_tkeep_q;
-  assign m_tlast_o = m_tlast_q;
-  assign m_tuser_o = m_tuser_q;
-  assign evt_o = evt_q;
-  assign tx_start_o = '{valid: tx_start_now, cls: m_cls_q, len_bytes: m_len_q};
-
-  // axi stability
-  `MTM_ASSERT(a_axi_hold, m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(m_tdata_o) && $stable
-                          (m_tkeep_o) && $stable(m_tlast_o) && $stable(m_tuser_o))
-  `MTM_ASSERT_KNOWN(a_axi_valid_known, m_tvalid_o)
-  `MTM_ASSERT_KNOWN(a_axi_data_known,
-                    m_tvalid_o ? {m_tdata_o, m_tkeep_o, m_tlast_o, m_tuser_o} : '0)
 
   // reads stay behind the frontier
   `MTM_ASSERT(a_read_behind_frontier, hdr_issue || data_issue |-> vpos_ahead(frontier[issue_cls],
@@ -859,7 +749,6 @@ module mtm_egress
               out_start && (head.cls == ClassScheduled) |-> head.age >= DecideAge)
   `MTM_ASSERT(a_sched_start_open,
               out_start && (head.cls == ClassScheduled) |-> gate_status_i.sched_open)
-  `MTM_ASSERT(a_tx_start_first, tx_start_o.valid |-> m_tvalid_o && m_tready_i)
   `MTM_ASSERT(a_underrun_in_frame, underrun_now |-> head_valid && head.started)
 
 endmodule

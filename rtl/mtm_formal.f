@@ -8,4 +8,5 @@ rtl/mtm_reserve_be.sv
 rtl/mtm_reserve.sv
 rtl/mtm_bankarray.sv
 rtl/mtm_egress_fifo.sv
+rtl/mtm_egress_out.sv
 rtl/mtm_egress.sv

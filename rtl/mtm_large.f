@@ -15,6 +15,7 @@ rtl/mtm_reserve_be.sv
 rtl/mtm_reserve.sv
 rtl/mtm_bankarray.sv
 rtl/mtm_egress_fifo.sv
+rtl/mtm_egress_out.sv
 rtl/mtm_egress.sv
 rtl/mtm_gate_timebase.sv
 rtl/mtm_gate_store.sv

@@ -113,6 +113,7 @@ module tb_mtm_egress;
   bit mac_fast;
   bit fits_random;
   bit fits_now;
+  int be_open_from;
 
   // port-terms underrun model and query history
   bit wire_busy;
@@ -327,10 +328,12 @@ module tb_mtm_egress;
       mac_credit = 1'b1;
     end
     m_tready = mac_fast || mac_credit;
-    fits_now = !be_never_fits && (!fits_random || ($urandom_range(3) == 0));
+    // be_fits of cycle c judges the best-effort gate of the first-beat cycle c + 1
+    fits_now = !be_never_fits && (c + 1 >= be_open_from) &&
+        (!fits_random || ($urandom_range(3) == 0));
     gate_status = '{
         sched_open: sched_gate_open,
-        be_open: 1'b1,
+        be_open: c >= be_open_from,
         be_fits: fits_now,
         be_never_fits: be_never_fits
     };
@@ -388,14 +391,15 @@ module tb_mtm_egress;
         check_be_start();
       end
       check_query();
+      // sampled before check_beat, which closes a one-beat frame in this same cycle
+      be_first_prev = in_frame_first();
       if (wire_busy && !m_tvalid && wire_taken < (125 * (cycle - wire_start)) / 256 + 1) begin
         wire_underrun = 1'b1;
       end
       if (m_tvalid && m_tready) check_beat();
-      be_first_prev = in_frame_first();
       query_prev2 = query_prev;
-      query_prev = gate_query.valid;
-      fits_prev = gate_status.be_fits && !gate_status.be_never_fits && enable;
+      query_prev  = gate_query.valid;
+      fits_prev   = gate_status.be_fits && !gate_status.be_never_fits && enable;
     end
   end
 
@@ -418,7 +422,7 @@ module tb_mtm_egress;
     return in_frame && frame_first_valid == cycle && expected.size() != 0 && !expected[0].sched;
   endfunction
 
-  // best-effort first beat exactly two cycles after a query answered with be_fits
+  // best-effort first beat exactly two cycles after a query answered with be_fits, whatever be_open
   task automatic check_be_start();
     if (expected.size() == 0 || expected[0].sched) return;
     if (!query_prev2 || !fits_prev) begin
@@ -698,6 +702,21 @@ module tb_mtm_egress;
     if (f.first_valid != c0 + int'(CtLatency) + 1) $fatal(1, "early opening case not exercised");
   endtask
 
+  // the best-effort gate opens in cycle g, the first-beat cycle of a query answered in g - 1
+  task automatic test_be_opening();
+    for (int i = 0; i < 3; i++) begin
+      frame_c f;
+      int g;
+      f = plan_be(cycle + 2, 64 + 37 * i);
+      g = f.last_write + 10 + 7 * i;
+      be_open_from = g;
+      expect_frame(f, StartExact, g);
+      drain();
+      if (f.first_valid != g) $fatal(1, "frame %0d: not started as its gate opened", f.id);
+    end
+    be_open_from = 0;
+  endtask
+
   // pre-read frame put back when its gate is closed at the decision, best effort runs meanwhile
   task automatic test_put_back();
     frame_c f;
@@ -785,6 +804,7 @@ module tb_mtm_egress;
 
   initial begin
     watch_bank = -1;
+    be_open_from = 0;
     last_tx_start = -100;
     next_base[0] = 0;
     next_base[1] = 0;
@@ -804,6 +824,7 @@ module tb_mtm_egress;
     test_busy();
     test_gate_closed();
     test_too_long();
+    test_be_opening();
     test_put_back();
     test_fast_mac();
     test_slow_underrun();

@@ -1,0 +1,193 @@
+`include "mtm_assert.svh"
+
+module mtm_egress_out
+  import mtm_pkg::*;
+(
+    input  logic      clk_i,
+    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic      rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic      load_i,
+    input  logic      first_i,
+    input  logic      last_i,
+    input  word_t     data_i,
+    input  class_e    cls_i,
+    input  len_t      len_bytes_i,
+    input  itime_t    itime_i,
+    input  logic      errored_i,
+    input  logic      too_long_i,
+    input  logic      ct_skipped_i,
+    output logic      free_o,
+    output logic      underrun_o,
+    output tx_start_t tx_start_o,
+    output logic      m_tvalid_o,
+    input  logic      m_tready_i,
+    output word_t     m_tdata_o,
+    output keep_t     m_tkeep_o,
+    output logic      m_tlast_o,
+    output egr_user_t m_tuser_o,
+    output egr_evt_t  evt_o
+);
+
+  localparam int unsigned PaceStep = 125;
+  localparam int unsigned PhaseW = 8;
+
+  function automatic keep_t last_keep(logic [1:0] tail_bytes);
+    unique case (tail_bytes)
+      2'd1: return 4'b0001;
+      2'd2: return 4'b0011;
+      2'd3: return 4'b0111;
+      default: return 4'b1111;
+    endcase
+  endfunction
+
+  logic out_underrun_q, out_underrun_d;
+  logic wire_q, wire_d;
+  rsv_t wire_taken_q, wire_taken_d;
+  rsv_t wire_due_q, wire_due_d;
+  logic [PhaseW-1:0] wire_phase_q, wire_phase_d;
+  logic m_tvalid_q, m_tvalid_d;
+  word_t m_tdata_q, m_tdata_d;
+  keep_t m_tkeep_q, m_tkeep_d;
+  logic m_tlast_q, m_tlast_d;
+  egr_user_t m_tuser_q, m_tuser_d;
+  logic m_first_q, m_first_d;
+  class_e m_cls_q, m_cls_d;
+  len_t m_len_q, m_len_d;
+  egr_evt_t evt_q, evt_d;
+
+  logic out_free;
+  logic tx_start_now;
+  logic underrun_now;
+
+  assign out_free = !m_tvalid_q || m_tready_i;
+  assign tx_start_now = m_tvalid_q && m_tready_i && m_first_q;
+
+  // underrun in port terms, beat k due by first handshake + ceil(2.048 k)
+  assign underrun_now = wire_q && !m_tvalid_q && (wire_taken_q < wire_due_q);
+  assign out_underrun_d = !first_i && (out_underrun_q || underrun_now);
+
+  // beats due on the wire
+  always_comb begin
+    logic [PhaseW:0] phase_sum;
+    wire_d = wire_q;
+    wire_taken_d = wire_taken_q;
+    wire_due_d = wire_due_q;
+    wire_phase_d = wire_phase_q;
+    phase_sum = {1'b0, wire_phase_q} + (PhaseW + 1)'(PaceStep);
+    if (wire_q) begin
+      wire_phase_d = phase_sum[PhaseW-1:0];
+      if (phase_sum[PhaseW] && (wire_due_q != '1)) begin
+        wire_due_d = wire_due_q + 1'b1;
+      end
+    end
+    if (m_tvalid_q && m_tready_i) begin
+      wire_taken_d = wire_taken_q + 1'b1;
+      if (m_tlast_q) begin
+        wire_d = 1'b0;
+      end
+    end
+    if (tx_start_now) begin
+      wire_d = !m_tlast_q;
+      wire_taken_d = rsv_t'(1);
+      wire_due_d = rsv_t'(1);
+      wire_phase_d = PhaseW'(PaceStep);
+    end
+  end
+
+  // output register
+  always_comb begin
+    m_tvalid_d = m_tvalid_q;
+    m_tdata_d = m_tdata_q;
+    m_tkeep_d = m_tkeep_q;
+    m_tlast_d = m_tlast_q;
+    m_tuser_d = m_tuser_q;
+    m_first_d = m_first_q;
+    m_cls_d = m_cls_q;
+    m_len_d = m_len_q;
+    if (out_free) begin
+      m_tvalid_d = load_i;
+      if (load_i) begin
+        m_tdata_d = data_i;
+        m_tlast_d = last_i;
+        m_tkeep_d = last_i ? last_keep(len_bytes_i[1:0]) : '1;
+        m_tuser_d.itime = itime_i;
+        m_tuser_d.errored = last_i && (errored_i || (!first_i && (out_underrun_q || underrun_now)));
+        m_first_d = first_i;
+        m_cls_d = cls_i;
+        m_len_d = len_bytes_i;
+      end
+    end
+  end
+
+  // events
+  always_comb begin
+    evt_d = '0;
+    evt_d.too_long = too_long_i;
+    evt_d.ct_skipped = ct_skipped_i;
+    evt_d.underrun = underrun_now && !out_underrun_q;
+    evt_d.ct_errored = load_i && last_i && errored_i;
+    evt_d.frame_out = load_i && last_i;
+  end
+
+  // registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_underrun_q <= 1'b0;
+      wire_q <= 1'b0;
+      wire_taken_q <= '0;
+      wire_due_q <= '0;
+      wire_phase_q <= '0;
+      m_tvalid_q <= 1'b0;
+      m_tdata_q <= '0;
+      m_tkeep_q <= '0;
+      m_tlast_q <= 1'b0;
+      m_tuser_q <= '0;
+      m_first_q <= 1'b0;
+      m_cls_q <= ClassBestEffort;
+      m_len_q <= '0;
+      evt_q <= '0;
+    end else begin
+      out_underrun_q <= out_underrun_d;
+      wire_q <= wire_d;
+      wire_taken_q <= wire_taken_d;
+      wire_due_q <= wire_due_d;
+      wire_phase_q <= wire_phase_d;
+      m_tvalid_q <= m_tvalid_d;
+      m_tdata_q <= m_tdata_d;
+      m_tkeep_q <= m_tkeep_d;
+      m_tlast_q <= m_tlast_d;
+      m_tuser_q <= m_tuser_d;
+      m_first_q <= m_first_d;
+      m_cls_q <= m_cls_d;
+      m_len_q <= m_len_d;
+      evt_q <= evt_d;
+    end
+  end
+
+  // outputs
+  assign free_o = out_free;
+  assign underrun_o = underrun_now;
+  assign tx_start_o = '{valid: tx_start_now, cls: m_cls_q, len_bytes: m_len_q};
+  assign m_tvalid_o = m_tvalid_q;
+  assign m_tdata_o = m_tdata_q;
+  assign m_tkeep_o = m_tkeep_q;
+  assign m_tlast_o = m_tlast_q;
+  assign m_tuser_o = m_tuser_q;
+  assign evt_o = evt_q;
+
+  // loads only into a free register
+  `MTM_ASSERT(a_load_free, load_i |-> out_free)
+  `MTM_ASSERT(a_first_loads, first_i |-> load_i)
+  `MTM_ASSERT_KNOWN(a_load_known, {load_i, first_i})
+
+  // axi stability
+  `MTM_ASSERT(a_axi_hold, m_tvalid_o && !m_tready_i |=> m_tvalid_o && $stable(m_tdata_o) && $stable
+                          (m_tkeep_o) && $stable(m_tlast_o) && $stable(m_tuser_o))
+  `MTM_ASSERT_KNOWN(a_axi_valid_known, m_tvalid_o)
+  `MTM_ASSERT_KNOWN(a_axi_data_known,
+                    m_tvalid_o ? {m_tdata_o, m_tkeep_o, m_tlast_o, m_tuser_o} : '0)
+  `MTM_ASSERT(a_tx_start_first, tx_start_o.valid |-> m_tvalid_o && m_tready_i)
+
+endmodule
