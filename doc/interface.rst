@@ -533,7 +533,8 @@ cycle (17.25 ns) rounded up to whole nanoseconds. The first cycle whose gate
 time is in the longest window has a gate time at most 17 ns past the window's
 start, so a frame with ``be_never_fits`` at 0 fits in that cycle when the wire
 is free, no step is near and no waiting list is counted. The egress therefore
-never waits forever for a frame that is not dropped.
+never waits forever for a frame that is not dropped. When ``be_fits`` and
+``be_never_fits`` are both 1, the egress drops the frame.
 
 The longest window is the longest run of consecutive open entries, wrapping
 from the last entry to entry 0. It saturates at 65,535 ns, so a run of
