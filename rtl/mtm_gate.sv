@@ -44,7 +44,6 @@ module mtm_gate
   logic pend_list_q;
   logic pend_due_q;
   gate_ns_t handover_stop_q;
-  gate_ns_t handover_close_q;
   logic refused_q;
   refuse_t refuse_q;
   owner_t [GateLead-2:0] owner_q;
@@ -90,7 +89,7 @@ module mtm_gate
   refuse_t check_refuse;
   list_info_t check_info;
   refuse_t commit_refuse;
-  logic [NsW:0] base_floor;
+  logic [NsW:0] base_reach;
   logic cancel_taken;
   gate_ns_t commit_stop;
 
@@ -123,7 +122,7 @@ module mtm_gate
     handover.start = cfg_q[pend_list_q].base;
     handover.stop = handover_stop_q;
     handover.close_far = info_q[pend_list_q].first_close == CloseFar;
-    handover.close = handover_close_q;
+    handover.close_gap = info_q[pend_list_q].first_close;
   end
 
   // owner of the gate on its way from the executor to the gate time
@@ -139,12 +138,13 @@ module mtm_gate
   end
 
   // commit outcome
-  assign base_floor  = {1'b0, tb_i.recent_ns} + (NsW + 1)'(BaseMarginNs);
+  // the margin is taken off the base, which is stable, so the time input only meets a compare
+  assign base_reach  = {1'b0, cfg_q[shadow].base} - (NsW + 1)'(BaseMarginNs);
   assign commit_stop = cfg_q[shadow].base + NsW'(check_info.first_span);
 
   always_comb begin
     commit_refuse = check_refuse;
-    commit_refuse.base = {1'b0, cfg_q[shadow].base} < base_floor;
+    commit_refuse.base = base_reach[NsW] || (base_reach[NsW-1:0] < tb_i.recent_ns);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,7 +156,6 @@ module mtm_gate
       pend_list_q <= 1'b0;
       pend_due_q <= 1'b0;
       handover_stop_q <= '0;
-      handover_close_q <= '0;
       refused_q <= 1'b0;
       refuse_q <= '0;
       reg_state_q <= RegIdle;
@@ -289,7 +288,6 @@ module mtm_gate
             pend_due_q <= 1'b0;
             info_q[shadow] <= check_info;
             handover_stop_q <= commit_stop;
-            handover_close_q <= commit_stop + NsW'(check_info.first_close);
           end
           reg_state_q <= RegIdle;
         end

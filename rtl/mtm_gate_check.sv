@@ -54,6 +54,8 @@ module mtm_gate_check
   cycle_t dur;
   close_t rel;
   close_t run;
+  logic [CycleW:0] rel_end;
+  logic [CycleW+1:0] run_sum;
   logic bad_length;
   logic bad_cycle;
 
@@ -67,7 +69,22 @@ module mtm_gate_check
                (next_be_q ? close_add(
       next_dur_q, rel_next_q
   ) : '0);
-  assign run = entry_i.gates.be ? close_add(dur, rel) : '0;
+
+  // The run is taken from the end of the next run, formed before the entry arrives, so that the
+  // RAM output meets a single subtraction. It differs from span plus rel only for a list that is
+  // refused for its order.
+  assign rel_end = {1'b0, next_off_q} + (CycleW + 1)'(rel);
+  assign run_sum = {1'b0, rel_end} - (CycleW + 2)'(entry_i.offset);
+
+  always_comb begin
+    if (!entry_i.gates.be) begin
+      run = '0;
+    end else if ((rel == CloseFar) || (run_sum >= (CycleW + 2)'(CloseFar))) begin
+      run = CloseFar;
+    end else begin
+      run = close_t'(run_sum);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -47,8 +47,6 @@ module mtm_gate_exec
   gate_entry_t fetch_entry_q;
   close_t fetch_close_q;
   offset_t fetch_succ_offset_q;
-  gate_ns_t fetch_start_q;
-  gate_ns_t fetch_stop_q;
 
   gate_ns_t lead_ns;
   logic load;
@@ -57,11 +55,12 @@ module mtm_gate_exec
   logic next_due;
   logic handover_due;
   logic event_due;
-  cycle_t next_cycle;
-  length_t next_length;
+  gate_slot_t [1:0] candidate;
+  logic [1:0] candidate_wrap;
+  index_t [1:0] candidate_succ;
+  gate_ns_t [1:0] candidate_cycle_start;
   cycle_t fetch_cycle;
   length_t fetch_length;
-  logic next_wrap;
   gate_slot_t fetched;
 
   assign lead_ns = tb_i.ns[TapLead];
@@ -76,23 +75,34 @@ module mtm_gate_exec
   assign handover_due = handover_i.valid && (lead_ns >= handover_i.start);
   assign event_due = tb_i.valid[TapLead] && !tb_i.mark[TapLead] &&
                      (take_handover ? handover_due : next_due);
-  assign next_cycle = cfg_i[upcoming.list].cycle;
-  assign next_length = cfg_i[upcoming.list].length;
   assign fetch_cycle = cfg_i[fetch_list_q].cycle;
   assign fetch_length = cfg_i[fetch_list_q].length;
-  assign next_wrap = (length_t'(upcoming.index) + 1'b1) == next_length;
+
+  // Successor of the successor and of the handover, both formed before the choice between them
+  // so that the cycle start sum does not wait for the start compare.
+  assign candidate = {handover_i, next_q};
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      candidate_wrap[k] = (length_t'(candidate[k].index) + 1'b1) == cfg_i[candidate[k].list].length;
+      candidate_succ[k] = candidate_wrap[k] ? '0 : candidate[k].index + 1'b1;
+      candidate_cycle_start[k] = candidate[k].cycle_start +
+                                 (candidate_wrap[k] ? NsW'(cfg_i[candidate[k].list].cycle) : '0);
+    end
+  end
 
   always_comb begin
     fetched = '0;
-    fetched.valid = 1'b1;
+    fetched.valid = 1'b0;
     fetched.list = fetch_list_q;
     fetched.index = fetch_index_q;
     fetched.gates = fetch_entry_q.gates;
     fetched.cycle_start = fetch_cycle_start_q;
-    fetched.start = fetch_start_q;
-    fetched.stop = fetch_stop_q;
+    fetched.start = fetch_cycle_start_q + NsW'(fetch_entry_q.offset);
+    fetched.stop = fetch_cycle_start_q + NsW'(fetch_wrap_q ? fetch_cycle :
+                                                         cycle_t'(fetch_succ_offset_q));
     fetched.close_far = fetch_close_q == CloseFar;
-    fetched.close = fetch_stop_q + NsW'(fetch_close_q);
+    fetched.close_gap = fetch_close_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -108,8 +118,6 @@ module mtm_gate_exec
       fetch_entry_q <= '0;
       fetch_close_q <= '0;
       fetch_succ_offset_q <= '0;
-      fetch_start_q <= '0;
-      fetch_stop_q <= '0;
     end else if (load) begin
       // step reaches the executor
       cur_q   <= resolve_cur_i;
@@ -120,8 +128,8 @@ module mtm_gate_exec
       cur_q <= upcoming;
       next_q.valid <= 1'b0;
       fetch_list_q <= upcoming.list;
-      fetch_index_q <= next_wrap ? '0 : upcoming.index + 1'b1;
-      fetch_cycle_start_q <= upcoming.cycle_start + (next_wrap ? NsW'(next_cycle) : '0);
+      fetch_index_q <= candidate_succ[take_handover];
+      fetch_cycle_start_q <= candidate_cycle_start[take_handover];
       fetch_q <= FetIssueEntry;
     end else begin
       unique case (fetch_q)
@@ -147,14 +155,13 @@ module mtm_gate_exec
           fetch_succ_offset_q <= entry_i[fetch_list_q].offset;
           fetch_q <= FetSum;
         end
+        // the successor is written while still invalid and made valid a cycle later
         FetSum: begin
-          fetch_start_q <= fetch_cycle_start_q + NsW'(fetch_entry_q.offset);
-          fetch_stop_q <= fetch_cycle_start_q + NsW'(fetch_wrap_q ? fetch_cycle :
-                                                     cycle_t'(fetch_succ_offset_q));
+          next_q  <= fetched;
           fetch_q <= FetClose;
         end
         FetClose: begin
-          next_q  <= fetched;
+          next_q.valid <= 1'b1;
           fetch_q <= FetIdle;
         end
         default: ;
@@ -181,7 +188,7 @@ module mtm_gate_exec
 
   // entries are long enough that every fetch ends before its entry is due
   `MTM_ASSERT(FetchInTime,
-              (fetch_q == FetClose) && tb_i.valid[TapLead] && !load |-> lead_ns < fetch_start_q)
+              (fetch_q == FetClose) && tb_i.valid[TapLead] && !load |-> lead_ns < next_q.start)
   `MTM_ASSERT(EventNotDuringFetch, event_due && !take_handover |-> fetch_q == FetIdle)
   `MTM_ASSERT(SuccessorOwnList, next_q.valid |-> !next_q.handover)
   `MTM_COVER(HandoverEvent, event_due && take_handover)

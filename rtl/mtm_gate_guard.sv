@@ -13,11 +13,11 @@ module mtm_gate_guard
     /* verilator lint_off UNUSEDSIGNAL */
     input  gate_tb_t           tb_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // the guard needs the gates and the close of a slot
+    // the guard needs the gates, the stop and the close of a slot
     /* verilator lint_off UNUSEDSIGNAL */
     input  gate_slot_t         cur_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // the guard needs the gates and the close of a slot
+    // the guard needs the gates, the stop and the close of a slot
     /* verilator lint_off UNUSEDSIGNAL */
     input  gate_slot_t         handover_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -38,11 +38,15 @@ module mtm_gate_guard
   } stage_t;
 
   typedef struct packed {
-    logic     valid;
-    logic     list;
-    logic     be_open;
-    logic     distant;
-    gate_ns_t close;
+    logic  valid;
+    logic  list;
+    logic  be_open;
+    logic  cur_distant;
+    logic  handover_valid;
+    logic  handover_distant;
+    room_t cur_room;
+    room_t handover_room;
+    room_t handover_start_room;
   } close_stage_t;
 
   typedef struct packed {
@@ -53,25 +57,52 @@ module mtm_gate_guard
     close_t slack;
   } slack_stage_t;
 
+  localparam room_t RoomFar = '1;
+  localparam busy_t BusyFar = '1;
+  localparam lag_t AdvanceLow = lag_t'(AdvanceMin >> FracW);
+  localparam lag_t AdvanceHigh = lag_t'((AdvanceMax >> FracW) + 1);
+
   stage_t [GateLead-3:0] stage_q;
   close_stage_t close_q;
   slack_stage_t slack_q;
-  gate_ns_t wire_free_q;
+  gate_ns_t gate_ns_q;
+  lag_t lag_q;
+  lag_t advance_q;
+  busy_t busy_q;
   gate_status_t status_q;
 
   logic cur_distant;
+  logic cur_close_late;
   logic use_handover;
+  logic distant;
+  room_t room;
   close_stage_t close_d;
-  logic [NsW:0] to_time;
-  logic [NsW:0] to_wire;
-  close_t slack_time;
-  close_t slack_wire;
+  room_t room_cur;
+  room_t room_handover;
+  room_t room_handover_start;
+  busy_t reach;
+  logic [RoomW:0] left;
   logic blank;
-  gate_ns_t gate_ns;
-  logic [NsW:0] busy;
-  gate_ns_t wire_step;
-  gate_ns_t wire_start;
+  logic wire_step;
   close_t wire_len;
+  logic signed [CloseW:0] wire_delta;
+  logic [BusyW:0] busy_carry;
+  logic [BusyW:0] busy_drain;
+  logic drained;
+  logic advance_ordinary;
+
+  // room from the gate time to a close, clamped at both ends
+  function automatic room_t room_to(gate_ns_t stop, close_t gap, gate_ns_t now);
+    logic [NsW+1:0] diff;
+    diff = {2'b0, stop} + (NsW + 2)'(gap) - {2'b0, now};
+    if (diff[NsW+1]) begin
+      return '0;
+    end
+    if (|diff[NsW:RoomW]) begin
+      return RoomFar;
+    end
+    return room_t'(diff);
+  endfunction
 
   // gate state on its way to the gate time
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -85,30 +116,59 @@ module mtm_gate_guard
     end
   end
 
+  // Local copy of the gate time of the wire model. It keeps the wide room subtraction off the time
+  // base bus, which is shared by every port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_ns_q <= '0;
+    end else begin
+      gate_ns_q <= tb_i.ns[TapGate-1];
+    end
+  end
+
   // next close, with a waiting list taking over at its handover
-  assign cur_distant  = !cur_i.valid || cur_i.close_far;
-  assign use_handover = handover_i.valid && (cur_distant || (cur_i.close >= handover_i.start));
+  assign cur_distant = !cur_i.valid || cur_i.close_far;
+
+  // The room is counted from the gate time of the wire model, one cycle behind the busy time it
+  // is compared with, so the slack stage only subtracts the larger of the lag and the busy time.
+  assign room_cur = room_to(cur_i.stop, cur_i.close_gap, gate_ns_q);
+  assign room_handover = room_to(handover_i.stop, handover_i.close_gap, gate_ns_q);
+  assign room_handover_start = room_to(handover_i.start, '0, gate_ns_q);
 
   always_comb begin
     close_d.valid = cur_i.valid;
     close_d.list = cur_i.list;
     close_d.be_open = !cur_i.valid || cur_i.gates.be;
-    if (use_handover) begin
-      close_d.distant = handover_i.gates.be && handover_i.close_far;
-      close_d.close   = handover_i.gates.be ? handover_i.close : handover_i.start;
+    close_d.cur_distant = cur_distant;
+    close_d.handover_valid = handover_i.valid;
+    close_d.handover_distant = handover_i.gates.be && handover_i.close_far;
+    close_d.cur_room = room_cur;
+    close_d.handover_room = handover_i.gates.be ? room_handover : room_handover_start;
+    close_d.handover_start_room = room_handover_start;
+  end
+
+  // Lag from the previous gate time to the guard point, and advance of the next gate time. Both
+  // are exact only between steps, which is when the slack and the wire model use them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lag_q <= '0;
+      advance_q <= '0;
     end else begin
-      close_d.distant = cur_distant;
-      close_d.close   = cur_i.close;
+      lag_q <= lag_t'(tb_i.ns[TapGuard-1] - tb_i.ns[TapGate]);
+      advance_q <= lag_t'(tb_i.ns[TapGate-1] - tb_i.ns[TapGate]);
     end
   end
 
-  // room before the close, counted from now or from the end of the wire busy time
-  assign to_time = {1'b0, close_q.close} - {1'b0, tb_i.ns[TapGuard]};
-  assign to_wire = {1'b0, close_q.close} - {1'b0, wire_free_q};
-  assign slack_time = to_time[NsW] ? '0 : ((to_time[NsW-1:0] >= NsW'(CloseFar)) ? CloseFar :
-                                             close_t'(to_time));
-  assign slack_wire = to_wire[NsW] ? '0 : ((to_wire[NsW-1:0] >= NsW'(CloseFar)) ? CloseFar :
-                                             close_t'(to_wire));
+  // Closes are ordered by their rooms. Both are exact while no step is near, and two saturated
+  // rooms give the same slack whichever close is taken.
+  assign cur_close_late = close_q.cur_room >= close_q.handover_start_room;
+  assign use_handover = close_q.handover_valid && (close_q.cur_distant || cur_close_late);
+  assign distant = use_handover ? close_q.handover_distant : close_q.cur_distant;
+  assign room = use_handover ? close_q.handover_room : close_q.cur_room;
+
+  // room before the close, counted from the later of the gate time and the end of the busy time
+  assign reach = (busy_q > busy_t'(lag_q)) ? busy_q : busy_t'(lag_q);
+  assign left = {1'b0, room} - (RoomW + 1)'(reach);
   // hold be_fits low while the gate time and the wire busy time straddle a step
   assign blank = |(tb_i.mark[TapPrev-1:TapGuard] & tb_i.valid[TapPrev-1:TapGuard]);
 
@@ -122,29 +182,36 @@ module mtm_gate_guard
       slack_q.list <= close_q.list;
       slack_q.be_open <= close_q.be_open;
       slack_q.blank <= blank;
-      if (close_q.distant) begin
+      if (distant || (!left[RoomW] && (left[RoomW-1:0] >= RoomW'(CloseFar)))) begin
         slack_q.slack <= CloseFar;
+      end else if (left[RoomW]) begin
+        slack_q.slack <= '0;
       end else begin
-        slack_q.slack <= (slack_time < slack_wire) ? slack_time : slack_wire;
+        slack_q.slack <= close_t'(left);
       end
     end
   end
 
-  // wire model, a step keeps the busy time left at the previous gate time
-  assign gate_ns = tb_i.ns[TapGate];
-  assign busy = {1'b0, wire_free_q} - {1'b0, tb_i.ns[TapPrev]};
+  // Wire model, kept as the busy time left after the previous gate time. A step carries it over
+  // unchanged, an ordinary cycle drains it by the advance. It saturates at BusyFar.
+  assign wire_step = tb_i.mark[TapGate] && tb_i.valid[TapPrev];
   assign wire_len = tx_start_i.valid ? wire_ns(tx_start_i.len_bytes) : '0;
-  assign wire_start = (wire_free_q > gate_ns) ? wire_free_q : gate_ns;
-  assign wire_step = gate_ns + (busy[NsW] ? '0 : busy[NsW-1:0]) + NsW'(wire_len);
+  assign wire_delta = $signed({1'b0, wire_len}) - $signed((CloseW + 1)'(advance_q));
+  assign busy_carry = {1'b0, busy_q} + (BusyW + 1)'(wire_len);
+  assign busy_drain = {1'b0, busy_q} + (BusyW + 1)'(wire_delta);
+  assign drained = busy_q <= busy_t'(advance_q);
+  assign advance_ordinary = (advance_q >= AdvanceLow) && (advance_q <= AdvanceHigh);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wire_free_q <= '0;
+      busy_q <= '0;
     end else if (tb_i.valid[TapGate]) begin
-      if (tb_i.mark[TapGate] && tb_i.valid[TapPrev]) begin
-        wire_free_q <= wire_step;
-      end else if (tx_start_i.valid) begin
-        wire_free_q <= wire_start + NsW'(wire_len);
+      if (wire_step) begin
+        busy_q <= busy_carry[BusyW] ? BusyFar : busy_carry[BusyW-1:0];
+      end else if (drained) begin
+        busy_q <= busy_t'(wire_len);
+      end else begin
+        busy_q <= busy_drain[BusyW] ? BusyFar : busy_drain[BusyW-1:0];
       end
     end
   end
@@ -173,6 +240,9 @@ module mtm_gate_guard
   `MTM_ASSERT_KNOWN(StatusKnown, status_o)
   `MTM_ASSERT_KNOWN(QueryKnown, query_i.valid)
   `MTM_ASSERT_KNOWN(StartKnown, tx_start_i.valid)
-  `MTM_COVER(CloseAtHandover, use_handover && !handover_i.gates.be)
+  `MTM_ASSERT(AdvanceOrdinary, tb_i.valid[TapPrev] && !tb_i.mark[TapGate] |-> advance_ordinary)
+  `MTM_ASSERT(GateTimeCopy, gate_ns_q == tb_i.ns[TapGate])
+  `MTM_ASSERT(BusyBelowLimit, busy_q != BusyFar)
+  `MTM_COVER(CloseFromHandover, use_handover)
 
 endmodule

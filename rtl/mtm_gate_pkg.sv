@@ -48,6 +48,9 @@ package mtm_gate_pkg;
   // wire model
   localparam int unsigned ByteNs = 8;
   localparam int unsigned OverheadBytes = 20;
+  localparam int unsigned BusyW = 32;
+  localparam int unsigned RoomW = BusyW + 1;
+  localparam int unsigned LagW = 8;
 
   // register window of one port, word offsets
   localparam int unsigned RegWindowW = 10;
@@ -72,6 +75,9 @@ package mtm_gate_pkg;
   typedef logic [LengthW-1:0] length_t;
   typedef logic [CloseW-1:0] close_t;
   typedef logic [PairW-1:0] pair_t;
+  typedef logic [BusyW-1:0] busy_t;
+  typedef logic [RoomW-1:0] room_t;
+  typedef logic [LagW-1:0] lag_t;
 
   localparam close_t CloseFar = '1;
 
@@ -130,7 +136,7 @@ package mtm_gate_pkg;
     gate_ns_t start;
     gate_ns_t stop;
     logic     close_far;
-    gate_ns_t close;
+    close_t   close_gap;
   } gate_slot_t;
 
   typedef struct packed {

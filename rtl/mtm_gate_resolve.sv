@@ -40,6 +40,7 @@ module mtm_gate_resolve
   } res_state_e;
 
   localparam int unsigned RemW = CycleW + 1;
+  localparam int unsigned TrialW = RemW + RemBits + 1;
   localparam int unsigned CountW = $clog2(RemCycles + 1);
 
   res_state_e state_q;
@@ -52,6 +53,7 @@ module mtm_gate_resolve
   gate_ns_t diff_q;
   logic [RemW-1:0] rem_q;
   gate_ns_t cycle_start_q;
+  logic [TrialW-1:0] cycle_triple_q;
 
   index_t found_q;
   index_t probe_q;
@@ -76,7 +78,10 @@ module mtm_gate_resolve
 
   list_cfg_t cfg;
   gate_entry_t entry;
-  logic [RemW-1:0] rem_one;
+  logic [TrialW-1:0] rem_four;
+  logic [TrialW-1:0] trial_one;
+  logic [TrialW-1:0] trial_two;
+  logic [TrialW-1:0] trial_three;
   logic [RemW-1:0] rem_two;
   logic take_new;
   index_t probe;
@@ -88,15 +93,22 @@ module mtm_gate_resolve
   assign take_new = handover_i.valid && ((tb_i.in_ns >= handover_i.start) ||
                                          (tb_i.prev_ns >= handover_i.start));
 
-  // two remainder bits a cycle
+  // Two remainder bits a cycle. The three trial subtractions run side by side, so that the
+  // digit costs one carry chain instead of two.
+  assign rem_four = {1'b0, rem_q, diff_q[NsW-1:NsW-RemBits]};
+  assign trial_one = rem_four - TrialW'(cfg.cycle);
+  assign trial_two = rem_four - TrialW'({cfg.cycle, 1'b0});
+  assign trial_three = rem_four - cycle_triple_q;
+
   always_comb begin
-    rem_one = {rem_q[RemW-2:0], diff_q[NsW-1]};
-    if (rem_one >= RemW'(cfg.cycle)) begin
-      rem_one = rem_one - RemW'(cfg.cycle);
-    end
-    rem_two = {rem_one[RemW-2:0], diff_q[NsW-2]};
-    if (rem_two >= RemW'(cfg.cycle)) begin
-      rem_two = rem_two - RemW'(cfg.cycle);
+    if (!trial_three[TrialW-1]) begin
+      rem_two = RemW'(trial_three);
+    end else if (!trial_two[TrialW-1]) begin
+      rem_two = RemW'(trial_two);
+    end else if (!trial_one[TrialW-1]) begin
+      rem_two = RemW'(trial_one);
+    end else begin
+      rem_two = RemW'(rem_four);
     end
   end
 
@@ -113,6 +125,7 @@ module mtm_gate_resolve
       diff_q <= '0;
       rem_q <= '0;
       cycle_start_q <= '0;
+      cycle_triple_q <= '0;
       found_q <= '0;
       probe_q <= '0;
       probe_wait_q <= 1'b0;
@@ -144,6 +157,7 @@ module mtm_gate_resolve
             before_q <= step_ns_q < cfg.base;
             diff_q <= step_ns_q - cfg.base;
             rem_q <= '0;
+            cycle_triple_q <= TrialW'(cfg.cycle) + TrialW'({cfg.cycle, 1'b0});
             count_q <= '0;
             found_q <= '0;
             probe_bit_q <= IndexW'(1) << (IndexW - 1);
@@ -244,14 +258,14 @@ module mtm_gate_resolve
               end
               2'd1: begin
                 cur_q.close_far <= this_close_q == CloseFar;
-                cur_q.close <= cur_q.stop + NsW'(this_close_q);
+                cur_q.close_gap <= this_close_q;
                 next_q.start <= cur_q.stop;
                 next_q.stop <= next_q.cycle_start + NsW'(wrap_after_q ? cfg.cycle :
                                                         cycle_t'(after_offset_q));
               end
               default: begin
                 next_q.close_far <= next_close_q == CloseFar;
-                next_q.close <= next_q.stop + NsW'(next_close_q);
+                next_q.close_gap <= next_close_q;
                 state_q <= ResDone;
               end
             endcase

@@ -21,11 +21,16 @@ module mtm_gate_timebase
   localparam int unsigned PeakAgeW = $clog2(RecentCycles + 1);
   localparam logic [PeakAgeW-1:0] PeakAgeMax = PeakAgeW'(RecentCycles);
 
+  localparam int unsigned HighW = TimeW - AdvanceW;
+
   gate_time_t time_in;
   gate_time_t in_q;
+  logic [HighW-1:0] in_high_next_q;
   gate_ns_t prev_ns_q;
   logic in_valid_q;
-  gate_time_t advance;
+  logic [AdvanceW:0] advance;
+  logic high_same;
+  logic high_next;
   logic is_step;
   logic step_q;
   advance_t advance_q;
@@ -47,14 +52,21 @@ module mtm_gate_timebase
   logic [GateTaps-1:1] tap_valid_q;
   logic [GateTaps-1:1] tap_mark_q;
 
-  // step detection
+  // Step detection. The advance is formed on its low AdvanceW bits only, and the high bits of the
+  // input must equal those of the previous input, or those plus one after a borrow. This keeps
+  // the wide subtraction off the path from the time input.
   assign time_in = {time_ns_i, time_frac_i};
-  assign advance = time_in - in_q;
-  assign is_step = !in_valid_q || (advance < TimeW'(AdvanceMin)) || (advance > TimeW'(AdvanceMax));
+  assign advance = {1'b0, time_in[AdvanceW-1:0]} - {1'b0, in_q[AdvanceW-1:0]};
+  assign high_same = time_in[TimeW-1:AdvanceW] == in_q[TimeW-1:AdvanceW];
+  assign high_next = time_in[TimeW-1:AdvanceW] == in_high_next_q;
+  assign is_step = !in_valid_q || !(advance[AdvanceW] ? high_next : high_same) ||
+                   (advance[AdvanceW-1:0] < advance_t'(AdvanceMin)) ||
+                   (advance[AdvanceW-1:0] > advance_t'(AdvanceMax));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_q <= '0;
+      in_high_next_q <= '0;
       prev_ns_q <= '0;
       in_valid_q <= 1'b0;
       step_q <= 1'b0;
@@ -65,6 +77,7 @@ module mtm_gate_timebase
       peak_age_q <= PeakAgeMax;
     end else begin
       in_q <= time_in;
+      in_high_next_q <= time_in[TimeW-1:AdvanceW] + 1'b1;
       prev_ns_q <= in_q[TimeW-1:FracW];
       in_valid_q <= 1'b1;
       step_q <= is_step;
