@@ -60,6 +60,7 @@ module mtm_reserve
   vpos_t     [   NumPorts-1:0]                  sched_release;
   logic      [   NumPorts-1:0]                  sched_accept;
   vpos_t     [   NumPorts-1:0]                  sched_base;
+  vpos_t     [   NumPorts-1:0]                  sched_end;
   vpos_t     [   NumPorts-1:0]                  sched_rsv_ptr_next;
 
   // best-effort reservation
@@ -127,6 +128,7 @@ module mtm_reserve
       .release_i      (sched_release),
       .accept_o       (sched_accept),
       .base_o         (sched_base),
+      .end_o          (sched_end),
       .rsv_ptr_o      (sched_rsv_ptr_next)
   );
 
@@ -155,8 +157,7 @@ module mtm_reserve
       created[ctx_of(ClassScheduled, port_t'(p))] = sched_accept[p];
       created_dest[ctx_of(ClassScheduled, port_t'(p))] = sched_rsv_req_i[p].dest;
       created_base[ctx_of(ClassScheduled, port_t'(p))] = sched_base[p];
-      created_end[ctx_of(ClassScheduled, port_t'(p))] = sched_base[p] +
-          vpos_t'(sched_rsv_req_i[p].words);
+      created_end[ctx_of(ClassScheduled, port_t'(p))] = sched_end[p];
       created[ctx_of(ClassBestEffort, port_t'(p))] = be_commit && be_commit_port == port_t'(p);
       created_dest[ctx_of(ClassBestEffort, port_t'(p))] = be_commit_dest;
       created_base[ctx_of(ClassBestEffort, port_t'(p))] = be_commit_base;
