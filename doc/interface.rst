@@ -808,7 +808,8 @@ The counters are per ingress port unless marked egress.
    * - egress underrun despite the start rule
      - last beat errored
      - underrun (egress)
-   * - APB access to an unmapped or read-only address, or a refused value
+   * - APB access to an unmapped address, a write to a read-only register, or a
+       refused value
      - PSLVERR, no state change
      - (none)
 
@@ -834,9 +835,12 @@ first ``tlast`` after reset and counts the discard once.
 Registers
 ---------
 
-The registers are reached over APB4 at 32-bit aligned byte addresses. A write
-must set all four ``pstrb_i`` bits, or it returns PSLVERR and changes nothing.
-Local registers complete without wait states.
+The registers are reached over APB4 at 32-bit aligned byte addresses. An
+unaligned address returns PSLVERR. A write must set all four ``pstrb_i`` bits,
+or it returns PSLVERR and changes nothing. Local registers complete without
+wait states, and the gate windows add wait states. Bits outside the listed
+fields are ignored on write and read as 0, and PRDATA is 0 with PSLVERR. Reads
+of read-only registers complete normally.
 
 .. list-table::
    :header-rows: 1
