@@ -863,12 +863,12 @@ of read-only registers complete normally.
    * - 0x0008
      - INGRESS_EN
      - RW
-     - all ones
+     - ones in bits [N-1:0]
      - [N-1:0] ingress port enables
    * - 0x000C
      - EGRESS_EN
      - RW
-     - all ones
+     - ones in bits [N-1:0]
      - [N-1:0] egress port enables. A cleared bit stops new frames of both
        classes from starting, and a frame in progress completes.
    * - 0x0100 + 4s

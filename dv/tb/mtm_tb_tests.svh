@@ -804,6 +804,7 @@
   endtask
 
   `include "mtm_tb_gate_tests.svh"
+  `include "mtm_tb_regs_tests.svh"
 
   // test selection
 
@@ -848,6 +849,7 @@
       "reset": test_reset();
       "review": test_review();
       "counters": test_counters();
+      "registers": test_registers();
       default: test_gate(name);
     endcase
 
