@@ -9,6 +9,12 @@ package mtm_tb_gate_pkg;
   localparam int HistoryDepth = 65536;
   localparam int ListEntries = 64;
   localparam longint WindowCap = 65535;
+  localparam longint FitMargin = 18;
+  localparam longint BaseMargin = 25_000;
+  localparam int SchedFromReserve = 10;
+  localparam int SchedFromOpen = 8;
+  localparam int SchedSlack = 16;
+  localparam int QueuedGap = 32;
 
   // gate register window
   localparam int unsigned GateWindow = 'h8000;
@@ -177,6 +183,7 @@ package mtm_tb_gate_pkg;
     int dst;
     longint first_cycle;
     int length;
+    bit queued;
   endclass
 
   // per-port gate model, wire model and egress observation
@@ -218,7 +225,7 @@ package mtm_tb_gate_pkg;
     int sched_exact_closed;
     int sched_busy;
     int sched_boundary;
-    int sched_boundary_differs;
+    int sched_queued;
     int sched_unmatched;
     longint latency_low = 1 << 30;
     longint latency_high = -1;
@@ -299,17 +306,22 @@ package mtm_tb_gate_pkg;
     word_t in_word0[NumPorts];
     int in_beats[NumPorts];
     mtm_gate_sched_rec in_rec[NumPorts];
+    longint in_sched_end[NumPorts];
+
+    // APB completions by address
+    longint access_cycle[int unsigned];
+    bit access_error[int unsigned];
 
     int late_count[longint];
     int be_margin;
     bit check_sched = 1;
     bit check_be = 1;
-    int boundary_notes;
 
     function new();
       for (int p = 0; p < NumPorts; p++) begin
         ports[p] = new(p);
         in_frame[p] = 0;
+        in_sched_end[p] = -100000;
       end
 
       // widens the checked wire time, to show that the check can fire
@@ -332,6 +344,19 @@ package mtm_tb_gate_pkg;
     // time input of a past cycle in ns
     function longint input_ns(longint cycle);
       return longint'(time_in[cycle][71:8]);
+    endfunction
+
+    function void access_done(int unsigned addr, bit slverr);
+      access_cycle[addr] = now;
+      access_error[addr] = slverr;
+    endfunction
+
+    // largest time input of cycles r - 66 to r - 2 for a response in cycle r
+    function longint base_figure(longint response);
+      longint figure;
+      figure = input_ns(response - 66);
+      for (longint c = response - 65; c <= response - 2; c++) figure = max_of(figure, input_ns(c));
+      return figure;
     endfunction
 
     function void sample (
@@ -398,10 +423,14 @@ package mtm_tb_gate_pkg;
         rec.id = {data[15:0], in_word0[p][31:16]};
         rec.src = p;
         rec.first_cycle = in_first[p];
+        rec.queued = in_first[p] - in_sched_end[p] < QueuedGap;
         for (int d = 0; d < NumPorts; d++) if (in_user[p].dest[d]) rec.dst = d;
         sched_by_id[rec.id] = rec;
       end
-      if (last) in_frame[p] = 0;
+      if (last) begin
+        in_frame[p] = 0;
+        if (in_user[p].cls == ClassScheduled) in_sched_end[p] = now;
+      end
     endfunction
 
     function void egress_beat(int p, bit tvalid, bit tready, word_t data, keep_t keep, bit last,
@@ -481,15 +510,25 @@ package mtm_tb_gate_pkg;
       if (g.start_sched && check_sched) sched_done(g, id);
     endfunction
 
-    // a scheduled frame starts in the cycle after the first cycle, from c0 + 10 on, with its
-    // gate open, unless the egress is still busy
+    // first cycle from a lower bound whose eight previous cycles all have the scheduled gate
+    // open, which is max(R + 10, g + 8) with g the opening of the window in force
+    function longint sched_start_from(mtm_gate_port g, longint from, longint limit);
+      longint open_run;
+      open_run = 0;
+      for (longint c = from - SchedFromOpen; c <= limit; c++) begin
+        open_run = g.sched_open_at(now, c) ? open_run + 1 : 0;
+        if (c + 1 >= from && open_run >= SchedFromOpen) return c + 1;
+      end
+      return limit + 1;
+    endfunction
+
     function void sched_done(mtm_gate_port g, int unsigned id);
       mtm_gate_sched_rec rec;
-      longint decide;
+      longint reserve;
       longint predicted;
+      longint lower;
       longint start;
-      longint free_from;
-      bit open_at_decide;
+      bit open_at_reserve;
       bit boundary;
 
       if (!sched_by_id.exists(id)) begin
@@ -500,13 +539,8 @@ package mtm_tb_gate_pkg;
       end
       rec = sched_by_id[id];
       sched_by_id.delete(id);
-      start  = g.start_cycle;
-
-      // the gate opens
-      decide = rec.first_cycle + CtLatency - 1;
-      while (decide < start && !g.sched_open_at(now, decide)) decide++;
-      predicted = decide + 1;
-      open_at_decide = g.sched_open_at(now, rec.first_cycle + CtLatency - 1);
+      start   = g.start_cycle;
+      reserve = rec.first_cycle + 1;
 
       if (!g.sched_open_at(now, start - 1)) begin
         mtm_log::error($sformatf(
@@ -520,17 +554,15 @@ package mtm_tb_gate_pkg;
         return;
       end
 
-      // gate change near the cut-through start
-      boundary = 0;
-      for (longint c = rec.first_cycle; c <= rec.first_cycle + CtLatency + 1; c++)
-      if (g.sched_open_at(now, c) != open_at_decide) boundary = 1;
+      predicted = sched_start_from(g, reserve + SchedFromReserve, start);
+      open_at_reserve = predicted == reserve + SchedFromReserve;
 
-      if (g.last_end >= predicted - 8) begin
-        // busy egress, the frame must follow as soon as the egress and the gate allow
-        g.sched_busy++;
-        free_from = max_of(predicted, g.last_end + 1);
-        while (free_from < start && !g.sched_open_at(now, free_from - 1)) free_from++;
-        if (start < predicted || start > free_from + 16)
+      // egress busy or the frame waited behind its port's previous one
+      if (g.last_end >= predicted - SchedFromOpen || rec.queued) begin
+        if (rec.queued) g.sched_queued++;
+        else g.sched_busy++;
+        lower = sched_start_from(g, max_of(predicted, g.last_end + 1), start);
+        if (start < predicted || start > lower + SchedSlack)
           mtm_log::error($sformatf(
                          "port %0d scheduled frame %0d (first ingress beat %0d) behind a busy egress presented in cycle %0d, expected from %0d to %0d",
                          g.port,
@@ -538,54 +570,51 @@ package mtm_tb_gate_pkg;
                          rec.first_cycle,
                          start,
                          predicted,
-                         free_from + 16
+                         lower + SchedSlack
                          ));
         return;
       end
 
-      if (boundary) begin
-        g.sched_boundary++;
-        if (start != predicted) begin
-          g.sched_boundary_differs++;
-          if (boundary_notes++ < 20)
-            mtm_log::info($sformatf(
-                          "port %0d scheduled frame %0d with a gate change near its start: first ingress beat %0d, presented %0d, model %0d",
-                          g.port,
-                          id,
-                          rec.first_cycle,
-                          start,
-                          predicted
-                          ));
-        end
-        return;
-      end
+      // gate change up to the first possible start
+      boundary = 0;
+      for (longint c = reserve; c < reserve + SchedFromReserve; c++)
+      if (g.sched_open_at(now, c) != g.sched_open_at(now, reserve)) boundary = 1;
+      if (boundary) g.sched_boundary++;
+      if (open_at_reserve) g.sched_exact_open++;
+      else g.sched_exact_closed++;
 
-      if (open_at_decide) begin
-        g.sched_exact_open++;
+      if (open_at_reserve) begin
         if (start - rec.first_cycle < g.latency_low) g.latency_low = start - rec.first_cycle;
         if (start - rec.first_cycle > g.latency_high) g.latency_high = start - rec.first_cycle;
-      end else begin
-        g.sched_exact_closed++;
       end
       if (start != predicted) begin
         if (late_count.exists(start - predicted)) late_count[start-predicted]++;
         else late_count[start-predicted] = 1;
-      end
-      if (start != predicted)
         mtm_log::error($sformatf(
-                       "port %0d scheduled frame %0d first ingress beat %0d, gate %0s at c0 + %0d: presented in cycle %0d, expected %0d (gate open from cycle %0d, last step at the gate %0d)",
+                       "port %0d scheduled frame %0d first ingress beat %0d, reserved %0d, gate %0s at R + 9: presented in cycle %0d, expected %0d (gate opens in cycle %0d at gate time %0d, previous cycle %0d, last step at the gate %0d, last handover %0d, previous frame ended %0d)",
                        g.port,
                        id,
                        rec.first_cycle,
-                       open_at_decide ? "open" : "closed",
-                       CtLatency - 1,
+                       reserve,
+                       g.sched_open_at(
+                           now, reserve + SchedFromReserve - 1
+                       ) ? "open" : "closed",
                        start,
                        predicted,
-                       decide,
+                       predicted - SchedFromOpen,
+                       gate_ns(
+                           predicted - SchedFromOpen
+                       ),
+                       gate_ns(
+                           predicted - SchedFromOpen - 1
+                       ),
                        last_step_before(
                            start
-                       )
+                       ),
+                       g.handover_cycle,
+                       g.last_end
                        ));
+      end
     endfunction
 
     function longint last_step_before(longint cycle);
@@ -604,7 +633,7 @@ package mtm_tb_gate_pkg;
       foreach (ports[p]) begin
         exact_open += ports[p].sched_exact_open;
         exact_closed += ports[p].sched_exact_closed;
-        busy += ports[p].sched_busy;
+        busy += ports[p].sched_busy + ports[p].sched_queued;
         boundary += ports[p].sched_boundary;
         be_checked += ports[p].be_checked;
       end

@@ -11,10 +11,12 @@
   end
 
   always @(posedge clk) begin
-    if (gate != null)
+    if (gate != null) begin
       gate.sample(rst_ni, time_ns, time_frac, s_axis_tvalid, s_axis_tready, s_axis_tdata,
                   s_axis_tkeep, s_axis_tlast, s_axis_tuser, m_axis_tvalid, m_axis_tready,
                   m_axis_tdata, m_axis_tkeep, m_axis_tlast);
+      if (psel && penable && pready) gate.access_done(int'(paddr), pslverr);
+    end
   end
 
   // register access to a port window
@@ -55,26 +57,82 @@
                                port, offset, data, value, mask));
   endtask
 
-  // write the shadow list and commit it with gating enabled
-  task automatic gate_program(int port, mtm_gate_list list);
-    word_t data;
+  function automatic mtm_apb_txn gate_post(bit write, int port, int unsigned offset, word_t wdata);
+    mtm_apb_txn txn = new();
+    txn.write = write;
+    txn.addr = GateWindow + GateStride * port + offset;
+    txn.wdata = wdata;
+    txn.check = 0;
+    env.apb.queue.push_back(txn);
+    return txn;
+  endfunction
+
+  // cycles from posting the base to PREADY of the commit, measured once
+  longint commit_delay = -1;
+  longint last_base_lead;
+
+  // time input of a coming cycle at a fixed advance
+  function automatic longint input_at(longint cycle);
+    logic [71:0] value;
+    value = gate.time_in[gate.now] + 72'((cycle - gate.now) * gate_time.advance);
+    return longint'(value[71:8]);
+  endfunction
+
+  // write the shadow list, commit it and check the outcome against the base rule, with the
+  // base either as given or aimed at a lead over the base figure M of the response
+  task automatic gate_commit_list(int port, mtm_gate_list list, output bit accepted,
+                                  input bit aim = 0, input longint lead = 0);
+    mtm_apb_txn control;
+    longint posted;
+    longint response;
+    longint figure;
+    word_t status;
+    bit base_past;
+
     for (int i = 0; i < list.length; i++)
       gate_write(port, GateEntry + 4 * i, {list.be[i], list.sched[i], 30'(list.offset[i])});
-    gate_write(port, GateBaseLo, list.base[31:0]);
-    gate_write(port, GateBaseHi, list.base[63:32]);
     gate_write(port, GateCycle, word_t'(list.cycle));
     gate_write(port, GateLength, word_t'(list.length));
-    gate_write(port, GateControl, 32'h3);
-    gate_read(port, GateStatus, data);
-    if (data[3:2] == 2'b01) gate.ports[port].commit(list);
-    else
+
+    // base and commit back to back, so the response cycle is known in advance
+    @(posedge clk);
+    #1;
+    posted = gate.now;
+    if (aim && commit_delay > 0) list.base = input_at(posted + commit_delay - 3) + lead;
+    void'(gate_post(1'b1, port, GateBaseLo, list.base[31:0]));
+    void'(gate_post(1'b1, port, GateBaseHi, list.base[63:32]));
+    control = gate_post(1'b1, port, GateControl, 32'h3);
+    while (!control.done) @(posedge clk);
+    #1;
+    response = gate.access_cycle[control.addr] - 1;
+    if (commit_delay < 0) commit_delay = response + 1 - posted;
+
+    figure = gate.base_figure(response);
+    last_base_lead = list.base - figure;
+    base_past = list.base < figure + BaseMargin;
+    gate_read(port, GateStatus, status);
+    accepted = status[2];
+    if (status[4:2] != (base_past ? 3'b110 : 3'b001))
       mtm_log::error($sformatf(
-                     "gate %0d commit of %0s at time input %0d: STATUS %08x, expected pending",
+                     "gate %0d commit of %0s, response in cycle %0d, M = %0d, base M + %0d: STATUS %08x, expected %0s",
                      port,
                      list.describe(),
-                     input_now(),
-                     data
+                     response,
+                     figure,
+                     list.base - figure,
+                     status,
+                     base_past ? "REFUSED and BASE_PAST" : "PENDING"
                      ));
+    if (accepted) gate.ports[port].commit(list);
+  endtask
+
+  // commit with gating enabled, the list must be accepted
+  task automatic gate_program(int port, mtm_gate_list list);
+    bit accepted;
+    gate_commit_list(port, list, accepted);
+    if (!accepted)
+      mtm_log::error($sformatf("gate %0d commit of %0s at time input %0d was refused", port,
+                               list.describe(), input_now()));
   endtask
 
   function automatic longint input_now();
@@ -140,12 +198,22 @@
     return -1;
   endfunction
 
+  // the same over the recent history, for a time base without steps
+  function automatic longint first_cycle_at(longint target);
+    longint c = gate.now;
+    while (c > gate.now - 60000 && gate.gate_valid(c - 1) && gate.gate_ns(c - 1) >= target) c--;
+    return (gate.gate_ns(c) >= target) ? c : -1;
+  endfunction
+
   // last ingress beat of a frame, in gate time
   function automatic longint ingress_end_gate_time(mtm_expect e);
     if (e == null) return -1;
     return gate.gate_ns(e.last_cycle);
   endfunction
 
+  // Both gates close for 1.5 to 2 us before every scheduled window. The wire model counts
+  // nominal nanoseconds, so with the time base up to 4% fast a best-effort frame can end up to
+  // 0.5 us later in gate time than W(L) says, and the closed entry keeps it off the window.
   function automatic mtm_gate_list schedule_list(longint base);
     mtm_gate_list list = new(base);
     list.add($urandom_range(1000, 2000), 1'b1, 1'b0);
@@ -233,7 +301,6 @@
         begin
           int s = $urandom_range(0, 3);
           frame = send((q + 3) % NumPorts, port_bit(q), 1'b1, 1 + s, stream_len[s]);
-          env.model.directive[frame.id] = MustDeliver;
         end
         next_sched[q] = env.now + $urandom_range(600, 2000);
       end
@@ -275,6 +342,7 @@
     stop_traffic();
     drain();
     check_counters();
+    check_sched_drops(stream_len);
 
     gate.summary(exact_open, exact_closed, busy, boundary, be_checked);
     gate_report();
@@ -292,6 +360,33 @@
       mtm_log::error("too few frames checked against the gate");
     if (gate_time.backward < 5 || gate_time.forward < 5 || targeted < 2)
       mtm_log::error("too few time steps");
+  endtask
+
+  // A scheduled queue can fill while its gate stays closed, so a scheduled frame may be dropped,
+  // but only when the frames reserved before it and not yet sent leave no room for it.
+  task automatic check_sched_drops(int stream_len[4]);
+    int dropped;
+    foreach (env.model.all[i]) begin
+      mtm_expect e = env.model.all[i];
+      longint reserve;
+      int held;
+      if (!e.cls || e.delivered) continue;
+      dropped++;
+      reserve = e.first_cycle + 1;
+      held = 0;
+      foreach (env.model.all[k]) begin
+        mtm_expect f = env.model.all[k];
+        if (!f.cls || !f.delivered || f.dst != e.dst || f.first_cycle + 1 >= reserve) continue;
+        if (gate.ports[e.dst].ends.exists(f.id) && gate.ports[e.dst].ends[f.id] + SchedSlack < reserve)
+          continue;
+        held += (stream_len[f.stream-1] + 3) / 4 + 1;
+      end
+      $display("scheduled %0s dropped with %0d words held in its queue", e.describe(), held);
+      if (held + (stream_len[e.stream-1] + 3) / 4 + 1 <= SegWords)
+        mtm_log::error($sformatf("scheduled %0s dropped with %0d of %0d words held", e.describe(),
+                                 held, SegWords));
+    end
+    $display("%0d scheduled frames dropped for a full queue", dropped);
   endtask
 
   // frames held in a closed window and released by the next opening
@@ -346,12 +441,13 @@
     wait_cycles(400);
     for (int p = 0; p < 4; p++) begin
       longint start = start_of(p, held[p]);
-      if (start != step_cycle + 1)
+      if (start != step_cycle + SchedFromOpen)
         mtm_log::error($sformatf(
-                       "port %0d: held scheduled frame presented in cycle %0d, the backward step reaches the gate in cycle %0d",
+                       "port %0d: held scheduled frame presented in cycle %0d, the backward step opens the gate in cycle %0d, expected %0d",
                        p,
                        start,
-                       step_cycle
+                       step_cycle,
+                       step_cycle + SchedFromOpen
                        ));
     end
 
@@ -501,9 +597,9 @@
                        wire_ns(1000),
                        fit_phase
                        ));
-      if (t_miss < 0 || miss_phase < 16000 || miss_phase > 16000 + 3 * 16)
+      if (t_miss < 0 || miss_phase != 16000)
         mtm_log::error($sformatf(
-                       "best-effort frame of 1001 bytes started at phase %0d, expected 16000 (the 8160 ns window is 8 ns short)",
+                       "best-effort frame of 1001 bytes started at phase %0d, expected exactly 16000 (the 8160 ns window is 8 ns short)",
                        miss_phase
                        ));
     end
@@ -522,6 +618,8 @@
     mtm_frame long_late;
     mtm_frame held;
     mtm_frame held_back;
+    mtm_frame held_open;
+    longint base_open;
     longint step_cycle;
     longint start;
     longint base;
@@ -532,12 +630,14 @@
     base_close = input_now() + 250_000;
     base_late = base_close + 37_000;
     base_step = base_close + 400_000;
+    base_open = base_close + 100_000;
 
     // first lists, best effort always open
     base = input_now() + 100_000;
     gate_program(2, always_list(base, 1'b0, 1'b1));
     gate_program(3, always_list(base, 1'b0, 1'b1));
     gate_program(4, always_list(base, 1'b0, 1'b1));
+    gate_program(5, always_list(base, 1'b0, 1'b1));
     wait_gate(base);
     wait_cycles(300);
 
@@ -560,6 +660,14 @@
     list.add(20000, 1'b0, 1'b1);
     gate_program(3, list);
 
+    // port 5 opens the scheduled gate at its handover, without a step
+    list = new(base_open);
+    list.add(4000, 1'b1, 1'b0);
+    list.add(16000, 1'b0, 1'b1);
+    gate_program(5, list);
+    held_open = send(13, port_bit(5), 1'b1, 1, 200);
+    env.model.directive[held_open.id] = MustDeliver;
+
     // 1522 bytes complete about 5 us early each handover
     wait_input(base_close - 5000 + 1000 - 12200 - 300);
     long_close = send(10, port_bit(2), 1'b0, 0, 1522);
@@ -581,11 +689,13 @@
       if (done <= base_close - wire_ns(1522) || done >= base_close - 1000)
         mtm_log::error($sformatf("port 2 frame complete at H - %0d ns, the case was not reached",
                                  base_close - done));
-      if (t < base_close + 20000 || t > base_close + 20000 + 3 * 17)
+      if (start_of(2, long_close) != first_cycle_at(base_close + 20000))
         mtm_log::error($sformatf(
-                       "port 2: 1522-byte frame asked at H - %0d ns started at H + %0d ns, expected when best effort opens at H + 20000",
+                       "port 2: 1522-byte frame asked at H - %0d ns started in cycle %0d at H + %0d ns, expected cycle %0d, the first at or after H + 20000 when best effort opens",
                        base_close - done,
-                       t - base_close
+                       start_of(2, long_close),
+                       t - base_close,
+                       first_cycle_at(base_close + 20000)
                        ));
     end
     begin
@@ -597,13 +707,25 @@
       if (done <= base_late - wire_ns(1522) || done >= base_late - 1000)
         mtm_log::error($sformatf("port 4 frame complete at H - %0d ns, the case was not reached",
                                  base_late - done));
-      if (t < base_late + 22000 || t > base_late + 22000 + 3 * 17)
+      if (start_of(4, long_late) != first_cycle_at(base_late + 22000))
         mtm_log::error($sformatf(
-                       "port 4: 1522-byte frame asked at H - %0d ns started at H + %0d ns, expected when best effort reopens at H + 22000 (the new list closes at H + 2000)",
+                       "port 4: 1522-byte frame asked at H - %0d ns started in cycle %0d at H + %0d ns, expected cycle %0d, the first at or after H + 22000 when best effort reopens (the new list closes at H + 2000)",
                        base_late - done,
-                       t - base_late
+                       start_of(4, long_late),
+                       t - base_late,
+                       first_cycle_at(base_late + 22000)
                        ));
     end
+
+    wait_frame_out(5, held_open, 20000);
+    start = start_of(5, held_open);
+    if (start != first_cycle_at(base_open) + SchedFromOpen)
+      mtm_log::error($sformatf(
+                     "port 5: held scheduled frame presented in cycle %0d, the handover opens the gate in cycle %0d, expected %0d",
+                     start,
+                     first_cycle_at(base_open),
+                     first_cycle_at(base_open) + SchedFromOpen
+                     ));
 
     // forward step over the handover of port 3
     held = send(12, port_bit(3), 1'b1, 1, 200);
@@ -614,11 +736,12 @@
     step_cycle = gate.gate_steps[$];
     wait_frame_out(3, held, 2000);
     start = start_of(3, held);
-    if (start != step_cycle + 1)
+    if (start != step_cycle + SchedFromOpen)
       mtm_log::error($sformatf(
-                     "port 3: held scheduled frame presented in cycle %0d, the step over the handover reaches the gate in cycle %0d",
+                     "port 3: held scheduled frame presented in cycle %0d, the step over the handover opens the gate in cycle %0d, expected %0d",
                      start,
-                     step_cycle
+                     step_cycle,
+                     step_cycle + SchedFromOpen
                      ));
     gate_expect(3, GateActBaseLo, base_step[31:0]);
     gate_expect(3, GateActBaseHi, base_step[63:32]);
@@ -634,11 +757,12 @@
     step_cycle = gate.gate_steps[$];
     wait_frame_out(3, held_back, 2000);
     start = start_of(3, held_back);
-    if (start != step_cycle + 1)
+    if (start != step_cycle + SchedFromOpen)
       mtm_log::error($sformatf(
-                     "port 3: scheduled frame held in entry 1 presented in cycle %0d, the step back before the base reaches the gate in cycle %0d",
+                     "port 3: scheduled frame held in entry 1 presented in cycle %0d, the step back before the base opens the gate in cycle %0d, expected %0d",
                      start,
-                     step_cycle
+                     step_cycle,
+                     step_cycle + SchedFromOpen
                      ));
     gate_expect(3, GateActBaseLo, base_step[31:0]);
 
@@ -649,9 +773,9 @@
   task automatic test_gate_too_long();
     mtm_gate_list list;
     longint base;
-    int lengths[8];
-    bit too_long[8];
-    mtm_frame frames[8];
+    int lengths[10];
+    bit too_long[10];
+    mtm_frame frames[10];
     int expected_drops;
     int expected_out;
 
@@ -668,11 +792,12 @@
     gate_expect(6, GateActWindow, word_t'(list.window()));
     gate_expect(6, GateActLength, 32'd4);
 
-    lengths = '{300, 1522, 500, 981, 980, 1000, 64, 200};
+    // W(977) + 18 ns = 7994 ns fits the 8000 ns window, W(978) + 18 ns = 8002 ns does not
+    lengths = '{300, 1522, 500, 981, 980, 977, 978, 1000, 64, 200};
     expected_drops = 0;
     expected_out = 0;
     foreach (lengths[i]) begin
-      too_long[i] = wire_ns(lengths[i]) > list.window();
+      too_long[i] = wire_ns(lengths[i]) + FitMargin > list.window();
       expected_drops += too_long[i];
       expected_out += !too_long[i];
       frames[i] = send(9, port_bit(6), 1'b0, 0, lengths[i]);
@@ -684,6 +809,8 @@
     foreach (frames[i]) begin
       mtm_expect e = find(frames[i]);
       bit sent = e != null && e.delivered;
+      $display("frame of %0d bytes, wire %0d ns: %0s", lengths[i], wire_ns(lengths[i]),
+               sent ? "sent" : "dropped");
       if (sent == too_long[i])
         mtm_log::error($sformatf("frame of %0d bytes (wire %0d ns, window %0d ns) %0s", lengths[i],
                                  wire_ns(lengths[i]), list.window(),
@@ -753,29 +880,132 @@
                                g.latency_low, g.latency_high, CtLatency));
   endtask
 
-  // a base just after the time input is accepted
+  // bases against the figure M, every outcome checked against B >= M + 25000 ns
   task automatic test_gate_commit();
     longint lead[9];
-    word_t data;
+    longint aimed[4];
+    longint seen[4];
+    bit accepted;
     mtm_gate_list list;
     longint cycle;
+
     lead = '{2000, 20000, 30000, 32000, 33000, 34000, 36000, 40000, 100000};
     cycle = 10000;
     void'($value$plusargs("commit_cycle=%d", cycle));
-    gate_start(1'b0, 4000);
+
+    // the time input advances 16 ns a cycle with no fraction, so M is a whole number exactly
+    gate_start(1'b0, 4096);
     foreach (lead[i]) begin
       list = always_list(input_now() + lead[i], 1'b1, 1'b1, cycle);
-      gate_program(i, list);
-      gate_read(i, GateStatus, data);
-      $display("cycle %0d port %0d base %0d ns ahead: STATUS %08x", env.now, i, lead[i], data);
+      gate_commit_list(i, list, accepted);
+      $display("cycle %0d port %0d base M + %0d ns: %0s", env.now, i, last_base_lead,
+               accepted ? "accepted" : "refused");
     end
     wait_cycles(3000);
     for (int i = 9; i < 12; i++) begin
       list = always_list(input_now() + lead[i-9], 1'b1, 1'b1, cycle);
-      gate_program(i, list);
-      gate_read(i, GateStatus, data);
-      $display("cycle %0d port %0d base %0d ns ahead: STATUS %08x", env.now, i, lead[i-9], data);
+      gate_commit_list(i, list, accepted);
+      $display("cycle %0d port %0d base M + %0d ns: %0s", env.now, i, last_base_lead,
+               accepted ? "accepted" : "refused");
     end
+
+    // the boundary, aimed with the response delay of the commits above, and one cycle each side
+    aimed = '{BaseMargin - 1, BaseMargin, BaseMargin - 16, BaseMargin + 16};
+    $display("commit response %0d cycles after the base is posted", commit_delay);
+    foreach (aimed[i]) begin
+      list = always_list(0, 1'b1, 1'b1, cycle);
+      gate_commit_list(12 + i, list, accepted, 1'b1, aimed[i]);
+      seen[i] = last_base_lead;
+      $display("cycle %0d port %0d base M + %0d ns (aimed at M + %0d): %0s", env.now, 12 + i,
+               seen[i], aimed[i], accepted ? "accepted" : "refused");
+    end
+    if (seen[0] != BaseMargin - 1 || seen[1] != BaseMargin)
+      mtm_log::info($sformatf("the exact boundary was missed, bases M + %0d and M + %0d", seen[0],
+                              seen[1]));
+    wait_cycles(3000);
+    gate_report();
+  endtask
+
+  task automatic gate_expect_error(bit write, int port, int unsigned offset, word_t wdata,
+                                   bit expected, string what);
+    word_t rdata;
+    bit slverr;
+    gate_access(write, port, offset, wdata, rdata, slverr);
+    if (slverr != expected)
+      mtm_log::error($sformatf("gate %0d %0s: PSLVERR %0b, expected %0b", port, what, slverr,
+                               expected));
+  endtask
+
+  // a pending list withdrawn, changed and committed again, and a cancel that comes too late
+  task automatic test_gate_cancel();
+    int port;
+    mtm_gate_list list;
+    mtm_gate_list again;
+    bit accepted;
+    word_t data;
+
+    port = 5;
+    set_stream(1, 1'b1, 200);
+    gate_start(1'b0, 4096);
+
+    list = new(input_now() + 60_000);
+    list.add(3000, 1'b0, 1'b1);
+    list.add(7000, 1'b1, 1'b0);
+    gate_program(port, list);
+    gate_expect(port, GateStatus, 32'h4, 32'h1D);
+
+    // the shadow list is locked while a list is pending
+    gate_expect_error(1'b1, port, GateEntry, 32'h0, 1'b1, "ENTRY write while pending");
+    gate_expect_error(1'b0, port, GateEntry + 4, 32'h0, 1'b1, "ENTRY read while pending");
+    gate_expect_error(1'b1, port, GateBaseLo, 32'h0, 1'b1, "BASE_LO write while pending");
+    gate_expect_error(1'b1, port, GateLength, 32'h1, 1'b1, "LENGTH write while pending");
+    gate_expect_error(1'b1, port, GateControl, 32'h3, 1'b1, "commit while pending");
+    gate_expect_error(1'b1, port, GateControl, 32'h7, 1'b1, "COMMIT with CANCEL");
+    gate_expect(port, GateStatus, 32'h4, 32'h1D);
+
+    // withdraw it, the committed values read back and nothing is handed over
+    gate_expect_error(1'b1, port, GateControl, 32'h5, 1'b0, "cancel while pending");
+    gate.ports[port].view = new(1'b1, gate.ports[port].view.active, null);
+    gate_expect(port, GateStatus, 32'h0, 32'h1D);
+    gate_expect(port, GateEntry, {1'b1, 1'b0, 30'd0});
+    gate_expect(port, GateEntry + 4, {1'b0, 1'b1, 30'd3000});
+    gate_expect(port, GateBaseLo, list.base[31:0]);
+    gate_expect(port, GateBaseHi, list.base[63:32]);
+    gate_expect(port, GateCycle, 32'd10000);
+    gate_expect(port, GateLength, 32'd2);
+    wait_gate(list.base + 2000);
+    gate_expect(port, GateStatus, 32'h0, 32'h1D);
+    gate_expect(port, GateActBaseLo, 32'h0);
+    gate_expect(port, GateActLength, 32'h0);
+
+    // changed and committed again
+    again = new(input_now() + 60_000);
+    again.add(4000, 1'b1, 1'b0);
+    again.add(6000, 1'b0, 1'b1);
+    gate_program(port, again);
+    gate_expect(port, GateStatus, 32'h4, 32'h1D);
+
+    // a cancel once the time input has reached the base is refused and the handover goes ahead
+    wait_input(again.base + 100);
+    gate_expect_error(1'b1, port, GateControl, 32'h5, 1'b1, "cancel after the time input reached H");
+    wait_gate(again.base + 2000);
+    gate_expect(port, GateStatus, 32'h1, 32'h1D);
+    gate_expect(port, GateActBaseLo, again.base[31:0]);
+    gate_expect(port, GateActBaseHi, again.base[63:32]);
+    gate_expect(port, GateActLength, 32'd2);
+    if (gate.ports[port].handovers != 1)
+      mtm_log::error($sformatf("the model saw %0d handovers", gate.ports[port].handovers));
+
+    // a cancel without a pending list only writes ENABLE
+    gate_expect_error(1'b1, port, GateControl, 32'h4, 1'b0, "cancel without a pending list");
+    gate.ports[port].set_enable(1'b0);
+    gate_read(port, GateControl, data);
+    if (data[2:0] != 3'b000) mtm_log::error($sformatf("CONTROL reads %08x, expected 0", data));
+    gate_expect(port, GateActBaseLo, again.base[31:0]);
+    gate_write(port, GateControl, 32'h1);
+    gate.ports[port].set_enable(1'b1);
+    gate_expect(port, GateStatus, 32'h1, 32'h1D);
+    gate_report();
   endtask
 
   task automatic test_gate(string name);
@@ -789,8 +1019,7 @@
       "gate_too_long": test_gate_too_long();
       "latency_gated": test_latency_gated();
       "gate_commit": test_gate_commit();
+      "gate_cancel": test_gate_cancel();
       default: $fatal(1, "unknown test %0s", name);
     endcase
-    if (gate.boundary_notes > 0)
-      $display("%0d scheduled frames near a gate change differ from the model", gate.boundary_notes);
   endtask
