@@ -12,6 +12,7 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
 .PHONY: all lint test elab model clean
 
 include syn/synth.mk
+include dv/formal/formal.mk
 
 all: lint test elab
 
@@ -40,6 +41,7 @@ elab:
 model:
 	$(MAKE) -C dv/model BUILD_DIR=$(abspath $(BUILD_DIR))/model
 
+# formal: SymbiYosys proofs of the buffer core (rules in dv/formal/formal.mk), outside CI
 # synth: Yosys and OpenSTA on the large build (rules in syn/synth.mk), outside CI
 
 clean:

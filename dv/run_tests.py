@@ -12,7 +12,7 @@ ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
              "--x-initial", "unique", "--x-assign", "unique",
-             "-O2", "-CFLAGS", "-O1", "-Irtl", "-j", "4"]
+             "-O2", "-CFLAGS", "-O1", "--output-split", "20000", "-Irtl", "-j", "4"]
 TOP_FILES = {"large": "rtl/mtm_large.f", "small": "rtl/mtm_small.f"}
 
 

@@ -1,0 +1,18 @@
+FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
+FORMAL_TASKS := words_bmc value_bmc order_bmc banks_pdr grant_bmc reach
+
+.PHONY: formal formal-faults $(addprefix formal-,$(FORMAL_TASKS))
+
+# every task must pass, so a failed or undecided proof fails the target
+formal: $(addprefix formal-,$(FORMAL_TASKS))
+
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+	@mkdir -p $(FORMAL_DIR)
+	@cd dv/formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* mtm_formal.sby $* \
+	  > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
+	  grep -h "summary\|DONE" $(FORMAL_DIR)/$*.log | tail -n 1; exit $$rc
+
+# each one-line fault of dv/formal/faults.txt must make its proof fail, outside CI
+formal-faults:
+	@mkdir -p $(FORMAL_DIR)
+	TMPDIR=/tmp python3 dv/formal/run_faults.py $(FORMAL_DIR)

@@ -1,0 +1,48 @@
+[tasks]
+words_bmc words bmc
+value_bmc value bmc
+order_bmc order bmc
+banks_pdr banks pdr
+grant_pdr grant pdr
+grant_bmc grant bmc
+reach cover
+
+[options]
+bmc: mode bmc
+words: depth 11
+value: depth 14
+order: depth 15
+grant: depth 24
+pdr: mode prove
+cover: mode cover
+cover: depth 14
+multiclock off
+vcd_sim on
+
+[engines]
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+pdr: abc pdr
+
+[script]
+words: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00001 -f files.f --top mtm_formal_core
+value: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b10000 -f files.f --top mtm_formal_core
+order: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00010 -f files.f --top mtm_formal_core
+banks: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00100 -f files.f --top mtm_formal_core
+reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00000 -G GrantBound=8 -f files.f --top mtm_formal_core
+grant: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b01000 -G GrantBound=17 -f files.f --top mtm_formal_core
+prep -top mtm_formal_core
+
+[files]
+rtl/mtm_pkg.sv ../../rtl/mtm_pkg.sv
+rtl/mtm_sram_sp.sv ../../rtl/mtm_sram_sp.sv
+rtl/mtm_reserve_age.sv ../../rtl/mtm_reserve_age.sv
+rtl/mtm_reserve_arb.sv ../../rtl/mtm_reserve_arb.sv
+rtl/mtm_reserve_sched.sv ../../rtl/mtm_reserve_sched.sv
+rtl/mtm_reserve_be.sv ../../rtl/mtm_reserve_be.sv
+rtl/mtm_reserve.sv ../../rtl/mtm_reserve.sv
+rtl/mtm_bankarray.sv ../../rtl/mtm_bankarray.sv
+rtl/mtm_assert.svh ../../rtl/mtm_assert.svh
+mtm_formal_ingress.sv
+mtm_formal_core.sv
+files.f

@@ -1,0 +1,684 @@
+module mtm_formal_core
+  import mtm_pkg::*;
+#(
+    // property groups: 0 words, 1 order, 2 banks, 3 grant bound, 4 tracked value
+    parameter logic [4:0] Check = 5'b11111,
+    parameter int unsigned GrantBound = 24,
+    // longest run of reads on one bank, 0 for no limit
+    parameter int unsigned ReadRun = 0,
+    parameter int unsigned SeqW = 3
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    // ingress choices
+    input logic     [NumPorts-1:0] sched_go_i,
+    input port_t    [NumPorts-1:0] sched_dest_i,
+    input rsv_t     [NumPorts-1:0] sched_words_i,
+    input logic     [NumPorts-1:0] be_go_i,
+    input portmap_t [NumPorts-1:0] be_dest_i,
+    input rsv_t     [NumPorts-1:0] be_words_i,
+    input logic     [NumPorts-1:0] sched_ready_i,
+    input logic     [NumPorts-1:0] be_ready_i,
+    input logic     [NumPorts-1:0] last_i,
+    input word_t    [NumPorts-1:0] data_i,
+    // read choices
+    input logic     [NumPorts-1:0] read_go_i,
+    input class_e   [NumPorts-1:0] read_cls_i,
+    // tracked word and tracked pair of reservations
+    input logic                    track_pick_i,
+    input port_t                   track_port_i,
+    input logic                    first_pick_i,
+    input port_t                   first_port_i,
+    input class_e                  first_cls_i,
+    input logic                    second_pick_i,
+    input port_t                   second_port_i,
+    input class_e                  second_cls_i
+);
+
+  localparam int unsigned IndexW = $clog2(MaxFrameWords + 1);
+  localparam int unsigned WaitW = $clog2(GrantBound + 2);
+  localparam int unsigned RunW = $clog2(ReadRun + 2);
+
+  typedef logic [SeqW-1:0] seq_t;
+  typedef logic [IndexW-1:0] index_t;
+
+  // what a stored word is: its frame and its place in the frame
+  typedef struct packed {
+    logic   unread;
+    ctx_t   ctx;
+    seq_t   seq;
+    index_t index;
+  } cell_t;
+
+  typedef struct packed {
+    queue_t owner;
+    index_t words;
+    logic   closed;
+    index_t used;
+  } frame_t;
+
+  // the harness alone starts from a known first cycle, to hold reset there
+  /* verilator lint_off PROCASSINIT */
+  logic past_valid_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!past_valid_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  function automatic logic vpos_ahead(vpos_t a, vpos_t b);
+    vpos_t diff;
+    diff = a - b;
+    return (diff != '0) && !diff[VposW-1];
+  endfunction
+
+  function automatic logic bank_of_queue(bank_t bank, queue_t owner);
+    return (int'(bank) >= int'(fixed_bank(owner, '0))) &&
+        (int'(bank) < int'(fixed_bank(owner, '0)) + FixedBanks);
+  endfunction
+
+  // design under proof
+  sched_rsv_req_t [ NumPorts-1:0]      sched_rsv_req;
+  sched_rsv_rsp_t [ NumPorts-1:0]      sched_rsv_rsp;
+  be_rsv_req_t    [ NumPorts-1:0]      be_rsv_req;
+  logic           [ NumPorts-1:0]      be_rsv_ack;
+  be_rsv_rsp_t    [ NumPorts-1:0]      be_rsv_rsp;
+  wr_req_t        [ NumPorts-1:0]      wr_req;
+  logic           [ NumPorts-1:0]      wr_gnt;
+  bank_cmd_t      [ NumPorts-1:0]      wr_cmd;
+  word_t          [ NumPorts-1:0]      wr_data;
+  logic           [ NumBanks-1:0]      rd_busy;
+  vpos_t          [NumQueues-1:0]      frontier;
+  vpos_t          [NumQueues-1:0]      rsv_ptr;
+  // the reader takes frame lengths from the frame table, not from the head writer
+  /* verilator lint_off UNUSEDSIGNAL */
+  head_status_t   [ NumPorts-1:0]      head_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  vpos_t          [NumQueues-1:0]      release_vpos;
+  bank_cmd_t      [ NumPorts-1:0]      rd_cmd_q;
+  word_t          [ NumPorts-1:0]      rd_data;
+
+  // ingress view
+  logic           [ NumPorts-1:0]      wr_real;
+  port_t          [ NumPorts-1:0]      wr_dest;
+  seq_t           [ NumPorts-1:0]      wr_seq;
+  rsv_t           [ NumPorts-1:0]      wr_index;
+  logic           [ NumPorts-1:0][1:0] new_frame;
+  port_t          [ NumPorts-1:0][1:0] new_dest;
+  rsv_t           [ NumPorts-1:0][1:0] new_words;
+  logic           [ NumPorts-1:0][1:0] new_multicast;
+  seq_t           [ NumPorts-1:0][1:0] new_seq;
+  logic           [ NumPorts-1:0]      close;
+  seq_t           [ NumPorts-1:0]      close_seq;
+  rsv_t           [ NumPorts-1:0]      close_used;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    mtm_formal_ingress #(
+        .SeqW(SeqW)
+    ) u_ingress (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .sched_go_i     (sched_go_i[p]),
+        .sched_dest_i   (sched_dest_i[p]),
+        .sched_words_i  (sched_words_i[p]),
+        .be_go_i        (be_go_i[p]),
+        .be_dest_i      (be_dest_i[p]),
+        .be_words_i     (be_words_i[p]),
+        .sched_ready_i  (sched_ready_i[p]),
+        .be_ready_i     (be_ready_i[p]),
+        .last_i         (last_i[p]),
+        .data_i         (data_i[p]),
+        .sched_rsv_req_o(sched_rsv_req[p]),
+        .sched_rsv_rsp_i(sched_rsv_rsp[p]),
+        .be_rsv_req_o   (be_rsv_req[p]),
+        .be_rsv_ack_i   (be_rsv_ack[p]),
+        .be_rsv_rsp_i   (be_rsv_rsp[p]),
+        .wr_req_o       (wr_req[p]),
+        .wr_gnt_i       (wr_gnt[p]),
+        .wr_real_o      (wr_real[p]),
+        .wr_dest_o      (wr_dest[p]),
+        .wr_seq_o       (wr_seq[p]),
+        .wr_index_o     (wr_index[p]),
+        .new_o          (new_frame[p]),
+        .new_dest_o     (new_dest[p]),
+        .new_words_o    (new_words[p]),
+        .new_multicast_o(new_multicast[p]),
+        .new_seq_o      (new_seq[p]),
+        .close_o        (close[p]),
+        .close_seq_o    (close_seq[p]),
+        .close_used_o   (close_used[p])
+    );
+
+    assign wr_data[p] = wr_req[p].data;
+  end
+
+  mtm_reserve u_reserve (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sched_rsv_req_i(sched_rsv_req),
+      .sched_rsv_rsp_o(sched_rsv_rsp),
+      .be_rsv_req_i   (be_rsv_req),
+      .be_rsv_ack_o   (be_rsv_ack),
+      .be_rsv_rsp_o   (be_rsv_rsp),
+      .wr_req_i       (wr_req),
+      .wr_gnt_o       (wr_gnt),
+      .wr_cmd_o       (wr_cmd),
+      .rd_busy_i      (rd_busy),
+      .frontier_o     (frontier),
+      .rsv_ptr_o      (rsv_ptr),
+      .head_status_o  (head_status),
+      .release_i      (release_vpos)
+  );
+
+  mtm_bankarray u_bankarray (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_cmd_i (wr_cmd),
+      .wr_data_i(wr_data),
+      .rd_cmd_i (rd_cmd_q),
+      .rd_busy_o(rd_busy),
+      .rd_data_o(rd_data)
+  );
+
+  // frame table, indexed by context and sequence number
+  frame_t    [NumContexts-1:0][(1<<SeqW)-1:0] frame_d;
+  frame_t    [NumContexts-1:0][(1<<SeqW)-1:0] frame_q;
+
+  // one entry per bank word
+  cell_t     [   NumBanks-1:0][BankWords-1:0] cell_d;
+  cell_t     [   NumBanks-1:0][BankWords-1:0] cell_q;
+
+  // reader of each queue
+  vpos_t     [  NumQueues-1:0]                read_ptr_d;
+  vpos_t     [  NumQueues-1:0]                read_ptr_q;
+  vpos_t     [  NumQueues-1:0]                base_d;
+  vpos_t     [  NumQueues-1:0]                base_q;
+  logic      [  NumQueues-1:0]                in_frame_d;
+  logic      [  NumQueues-1:0]                in_frame_q;
+  index_t    [  NumQueues-1:0]                frame_words_d;
+  index_t    [  NumQueues-1:0]                frame_words_q;
+  logic      [  NumQueues-1:0]                frame_closed_d;
+  logic      [  NumQueues-1:0]                frame_closed_q;
+  index_t    [  NumQueues-1:0]                frame_used_d;
+  index_t    [  NumQueues-1:0]                frame_used_q;
+  ctx_t      [  NumQueues-1:0]                frame_ctx_d;
+  ctx_t      [  NumQueues-1:0]                frame_ctx_q;
+  seq_t      [  NumQueues-1:0]                frame_seq_d;
+  seq_t      [  NumQueues-1:0]                frame_seq_q;
+  index_t    [  NumQueues-1:0]                offset_d;
+  index_t    [  NumQueues-1:0]                offset_q;
+  logic      [  NumQueues-1:0]                finish;
+
+  // reads decided this cycle, one per egress port
+  logic      [   NumPorts-1:0]                read;
+  queue_t    [   NumPorts-1:0]                read_queue;
+  bank_cmd_t [   NumPorts-1:0]                read_place;
+  cell_t     [   NumPorts-1:0]                read_cell;
+  logic      [   NumPorts-1:0]                read_header;
+  ctx_t      [   NumPorts-1:0]                expect_ctx;
+  seq_t      [   NumPorts-1:0]                expect_seq;
+  index_t    [   NumPorts-1:0]                expect_index;
+  logic      [   NumPorts-1:0]                read_ok;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_release
+    assign release_vpos[q] = base_q[q];
+  end
+
+  always_comb begin
+    read_ptr_d = read_ptr_q;
+    base_d = base_q;
+    in_frame_d = in_frame_q;
+    frame_ctx_d = frame_ctx_q;
+    frame_seq_d = frame_seq_q;
+    offset_d = offset_q;
+
+    frame_words_d = frame_words_q;
+    frame_closed_d = frame_closed_q;
+    frame_used_d = frame_used_q;
+
+    // a frame is left once its length is final and its words are read
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      finish[q] = in_frame_q[q] && frame_closed_q[q] && (offset_q[q] == frame_used_q[q] + index_t'(1));
+      if (finish[q]) begin
+        base_d[q] = base_q[q] + vpos_t'(frame_words_q[q]);
+        read_ptr_d[q] = base_q[q] + vpos_t'(frame_words_q[q]);
+        in_frame_d[q] = 1'b0;
+      end
+    end
+
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      frame_t entry;
+      index_t limit;
+      read_queue[p] = queue_of(read_cls_i[p], port_t'(p));
+      limit = frame_closed_q[read_queue[p]] ? frame_used_q[read_queue[p]] :
+          frame_words_q[read_queue[p]] - index_t'(1);
+      read[p] = read_go_i[p] && vpos_ahead(frontier[read_queue[p]], read_ptr_q[read_queue[p]]) &&
+          (!in_frame_q[read_queue[p]] || (offset_q[read_queue[p]] <= limit));
+      read_place[p].en = read[p];
+      read_place[p].bank = fixed_bank(read_queue[p], read_ptr_q[read_queue[p]]);
+      read_place[p].row = fixed_row(read_ptr_q[read_queue[p]]);
+      read_cell[p] = cell_q[read_place[p].bank][read_place[p].row];
+      read_header[p] = !in_frame_q[read_queue[p]];
+      if (read_header[p]) begin
+        expect_ctx[p]   = read_cell[p].ctx;
+        expect_seq[p]   = read_cell[p].seq;
+        expect_index[p] = '0;
+      end else begin
+        expect_ctx[p]   = frame_ctx_q[read_queue[p]];
+        expect_seq[p]   = frame_seq_q[read_queue[p]];
+        expect_index[p] = offset_q[read_queue[p]];
+      end
+      entry = frame_q[expect_ctx[p]][expect_seq[p]];
+      read_ok[p] = read_cell[p].unread && (read_cell[p].ctx == expect_ctx[p]) &&
+          (read_cell[p].seq == expect_seq[p]) && (read_cell[p].index == expect_index[p]) &&
+          (!read_header[p] || (entry.owner == read_queue[p]));
+
+      if (read[p]) begin
+        read_ptr_d[read_queue[p]] = read_ptr_q[read_queue[p]] + vpos_t'(1);
+        offset_d[read_queue[p]]   = expect_index[p] + index_t'(1);
+        if (read_header[p]) begin
+          in_frame_d[read_queue[p]] = 1'b1;
+          frame_ctx_d[read_queue[p]] = expect_ctx[p];
+          frame_seq_d[read_queue[p]] = expect_seq[p];
+          frame_words_d[read_queue[p]] = entry.words;
+          frame_closed_d[read_queue[p]] = entry.closed;
+          frame_used_d[read_queue[p]] = entry.used;
+        end
+      end
+    end
+
+    // a rewrite closes the frame being read
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (close[p] && in_frame_d[q] && (frame_ctx_d[q] == ctx_of(
+                ClassScheduled, port_t'(p)
+            )) && (frame_seq_d[q] == close_seq[p])) begin
+          frame_closed_d[q] = 1'b1;
+          frame_used_d[q]   = index_t'(close_used[p]);
+        end
+      end
+    end
+  end
+
+  // fairness of the read side
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumBanks-1:0][RunW-1:0] read_run_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (ReadRun != 0) begin : g_fair
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_run_q <= '0;
+      end else begin
+        for (int unsigned b = 0; b < NumBanks; b++) begin
+          read_run_q[b] <= rd_busy[b] ? read_run_q[b] + 1'b1 : '0;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        if (rst_ni && read_run_q[b] >= RunW'(ReadRun)) begin
+          assume (!rd_busy[b]);
+        end
+      end
+    end
+  end else begin : g_unfair
+    assign read_run_q = '0;
+  end
+
+  // ghost tables
+  always_comb begin
+    frame_d = frame_q;
+    cell_d  = cell_q;
+
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        if (new_frame[p][c]) begin
+          frame_d[ctx_of(
+            class_e'(c), port_t'(p)
+          )][new_seq[p][c]] =
+          '{
+              owner: queue_of(class_e'(c), new_dest[p][c]),
+              words: index_t'(new_words[p][c]),
+              closed: (class_e'(c) == ClassBestEffort),
+              used: index_t'(new_words[p][c] - rsv_t'(1))
+          };
+        end
+      end
+      if (close[p]) begin
+        frame_d[ctx_of(ClassScheduled, port_t'(p))][close_seq[p]].closed = 1'b1;
+        frame_d[ctx_of(ClassScheduled, port_t'(p))][close_seq[p]].used   = index_t'(close_used[p]);
+      end
+    end
+
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (read[p]) begin
+        cell_d[read_place[p].bank][read_place[p].row].unread = 1'b0;
+      end
+    end
+
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (wr_gnt[p] && !wr_req[p].rewrite) begin
+        cell_d[wr_cmd[p].bank][wr_cmd[p].row] = '{
+            unread: 1'b1,
+            ctx: ctx_of(wr_req[p].cls, port_t'(p)),
+            seq: wr_seq[p],
+            index: index_t'(wr_index[p])
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q <= '0;
+      cell_q <= '0;
+      read_ptr_q <= '0;
+      base_q <= '0;
+      in_frame_q <= '0;
+      frame_words_q <= '0;
+      frame_closed_q <= '0;
+      frame_used_q <= '0;
+      frame_ctx_q <= '0;
+      frame_seq_q <= '0;
+      offset_q <= '0;
+      rd_cmd_q <= '0;
+    end else begin
+      frame_q <= frame_d;
+      cell_q <= cell_d;
+      read_ptr_q <= read_ptr_d;
+      base_q <= base_d;
+      in_frame_q <= in_frame_d;
+      frame_words_q <= frame_words_d;
+      frame_closed_q <= frame_closed_d;
+      frame_used_q <= frame_used_d;
+      frame_ctx_q <= frame_ctx_d;
+      frame_seq_q <= frame_seq_d;
+      offset_q <= offset_d;
+      rd_cmd_q <= read_place;
+    end
+  end
+
+  // tracked word
+  logic track_valid_q;
+  ctx_t track_ctx_q;
+  seq_t track_seq_q;
+  index_t track_index_q;
+  word_t track_data_q;
+  logic [1:0] track_reads_q;
+  logic [2:0] track_pipe_q;
+  word_t [2:1] track_pipe_data_q;
+  port_t [2:0] track_pipe_port_q;
+
+  logic track_new;
+  port_t track_new_port;
+  logic [NumPorts-1:0] track_read;
+  logic [NumPorts-1:0] track_rewrite;
+  port_t track_read_port;
+
+  always_comb begin
+    track_new = 1'b0;
+    track_new_port = track_port_i;
+    if (track_pick_i && !track_valid_q && wr_gnt[track_port_i] && !wr_req[track_port_i].rewrite) begin
+      track_new = 1'b1;
+    end
+    track_read_port = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      track_read[p] = track_valid_q && read[p] && (expect_ctx[p] == track_ctx_q) &&
+          (expect_seq[p] == track_seq_q) && (expect_index[p] == track_index_q);
+      track_rewrite[p] = track_valid_q && (track_reads_q == '0) && wr_gnt[p] &&
+          wr_req[p].rewrite && (ctx_of(ClassScheduled, port_t'(p)) == track_ctx_q) &&
+          (wr_seq[p] == track_seq_q) && (track_index_q == '0);
+      if (track_read[p]) begin
+        track_read_port = port_t'(p);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_valid_q <= 1'b0;
+      track_ctx_q <= '0;
+      track_seq_q <= '0;
+      track_index_q <= '0;
+      track_data_q <= '0;
+      track_reads_q <= '0;
+      track_pipe_q <= '0;
+      track_pipe_data_q <= '0;
+      track_pipe_port_q <= '0;
+    end else begin
+      if (track_new) begin
+        track_valid_q <= 1'b1;
+        track_ctx_q   <= ctx_of(wr_req[track_new_port].cls, track_new_port);
+        track_seq_q   <= wr_seq[track_new_port];
+        track_index_q <= index_t'(wr_index[track_new_port]);
+        track_data_q  <= wr_req[track_new_port].data;
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (track_rewrite[p]) begin
+          track_data_q <= wr_req[p].data;
+        end
+      end
+      if ((track_read != '0) && (track_reads_q != 2'd3)) begin
+        track_reads_q <= track_reads_q + 1'b1;
+      end
+      // the word is sampled when the command reaches the bank, after a same-cycle rewrite
+      track_pipe_q <= {track_pipe_q[1:0], track_read != '0};
+      track_pipe_data_q <= {track_pipe_data_q[1], track_data_q};
+      track_pipe_port_q <= {track_pipe_port_q[1:0], track_read_port};
+    end
+  end
+
+  // tracked pair of reservations in one queue
+  logic first_valid_q;
+  ctx_t first_ctx_q;
+  seq_t first_seq_q;
+  queue_t first_queue_q;
+  logic first_read_q;
+  logic second_valid_q;
+  ctx_t second_ctx_q;
+  seq_t second_seq_q;
+  logic second_read_q;
+
+  logic first_new;
+  logic second_new;
+  queue_t first_queue;
+  queue_t second_queue;
+  logic [NumPorts-1:0] first_header_read;
+  logic [NumPorts-1:0] second_header_read;
+
+  always_comb begin
+    first_queue = queue_of(first_cls_i, new_dest[first_port_i][first_cls_i]);
+    second_queue = queue_of(second_cls_i, new_dest[second_port_i][second_cls_i]);
+    first_new = first_pick_i && !first_valid_q && new_frame[first_port_i][first_cls_i] &&
+        !new_multicast[first_port_i][first_cls_i];
+    second_new = second_pick_i && !second_valid_q && new_frame[second_port_i][second_cls_i] &&
+        !new_multicast[second_port_i][second_cls_i];
+    if (first_valid_q) begin
+      second_new = second_new && (second_queue == first_queue_q);
+    end else begin
+      // same cycle: scheduled reservations are placed in ascending port order
+      second_new = second_new && first_new && (second_queue == first_queue) &&
+          (first_cls_i == ClassScheduled) && (second_cls_i == ClassScheduled) &&
+          (first_port_i < second_port_i);
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      first_header_read[p] = first_valid_q && read[p] && read_header[p] &&
+          (expect_ctx[p] == first_ctx_q) && (expect_seq[p] == first_seq_q);
+      second_header_read[p] = second_valid_q && read[p] && read_header[p] &&
+          (expect_ctx[p] == second_ctx_q) && (expect_seq[p] == second_seq_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_q <= 1'b0;
+      first_ctx_q <= '0;
+      first_seq_q <= '0;
+      first_queue_q <= '0;
+      first_read_q <= 1'b0;
+      second_valid_q <= 1'b0;
+      second_ctx_q <= '0;
+      second_seq_q <= '0;
+      second_read_q <= 1'b0;
+    end else begin
+      if (first_new) begin
+        first_valid_q <= 1'b1;
+        first_ctx_q   <= ctx_of(first_cls_i, first_port_i);
+        first_seq_q   <= new_seq[first_port_i][first_cls_i];
+        first_queue_q <= first_queue;
+      end
+      if (second_new) begin
+        second_valid_q <= 1'b1;
+        second_ctx_q   <= ctx_of(second_cls_i, second_port_i);
+        second_seq_q   <= new_seq[second_port_i][second_cls_i];
+      end
+      if (first_header_read != '0) begin
+        first_read_q <= 1'b1;
+      end
+      if (second_header_read != '0) begin
+        second_read_q <= 1'b1;
+      end
+    end
+  end
+
+  // cycles a write request has waited
+  logic [NumPorts-1:0][WaitW-1:0] wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (wr_req[p].valid && wr_real[p] && !wr_gnt[p]) begin
+          if (wait_q[p] != '1) begin
+            wait_q[p] <= wait_q[p] + 1'b1;
+          end
+        end else begin
+          wait_q[p] <= '0;
+        end
+      end
+    end
+  end
+
+  // words are neither lost nor duplicated
+  logic checking;
+
+  assign checking = past_valid_q && rst_ni;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check_port
+    cell_t write_cell;
+
+    assign write_cell = cell_q[wr_cmd[p].bank][wr_cmd[p].row];
+
+    always_ff @(posedge clk_i) begin
+      if (checking && Check[0]) begin
+        if (wr_gnt[p]) begin
+          GrantOnlyReserved : assert (wr_real[p]);
+        end
+        if (wr_gnt[p] && !wr_req[p].rewrite) begin
+          WriteOnFreeWord : assert (!write_cell.unread);
+        end
+        if (wr_gnt[p] && wr_req[p].rewrite) begin
+          RewriteOwnHeader :
+          assert (write_cell.ctx == ctx_of(
+              ClassScheduled, port_t'(p)
+          ) && write_cell.seq == wr_seq[p] && write_cell.index == '0);
+        end
+        if (read[p]) begin
+          ReadWrittenWord : assert (read_ok[p]);
+        end
+      end
+
+      if (checking && Check[4]) begin
+        if (track_read[p]) begin
+          TrackedReadOnce : assert (track_reads_q == '0);
+        end
+      end
+
+      if (checking) begin
+        WordReused : cover (wr_gnt[p] && !wr_req[p].rewrite && write_cell.seq != '0);
+      end
+
+      // frames of a queue are read in reservation order
+      if (checking && Check[1]) begin
+        if (second_header_read[p]) begin
+          SecondAfterFirst : assert (first_read_q);
+        end
+      end
+
+      // bank use
+      if (checking && Check[2]) begin
+        if (wr_cmd[p].en) begin
+          WriteOwnBank :
+          assert (bank_of_queue(wr_cmd[p].bank, queue_of(wr_req[p].cls, wr_dest[p])));
+        end
+      end
+
+      // a write waits a bounded time
+      if (checking && Check[3]) begin
+        GrantInBound : assert (wait_q[p] < WaitW'(GrantBound));
+      end
+    end
+
+    for (genvar o = 0; o < NumPorts; o++) begin : g_pair
+      always_ff @(posedge clk_i) begin
+        if (checking && Check[2]) begin
+          if (wr_cmd[p].en && rd_cmd_q[o].en) begin
+            NoWriteOnReadBank : assert (wr_cmd[p].bank != rd_cmd_q[o].bank);
+          end
+          if (o > p && wr_cmd[p].en && wr_cmd[o].en) begin
+            OneWritePerBank : assert (wr_cmd[p].bank != wr_cmd[o].bank);
+          end
+          if (o > p && wr_cmd[p].en && wr_cmd[o].en && wr_cmd[p].bank == wr_cmd[o].bank) begin
+            OneQueuePerBank :
+            assert (queue_of(wr_req[p].cls, wr_dest[p]) == queue_of(wr_req[o].cls, wr_dest[o]));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (checking && Check[4] && track_pipe_q[2]) begin
+      TrackedValue : assert (rd_data[track_pipe_port_q[2]] == track_pipe_data_q[2]);
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_check_queue
+    always_ff @(posedge clk_i) begin
+      if (checking && Check[4]) begin
+        if (finish[q] && track_valid_q && frame_ctx_q[q] == track_ctx_q &&
+            frame_seq_q[q] == track_seq_q) begin
+          TrackedNotPassed : assert (track_reads_q == 2'd1);
+        end
+      end
+      if (checking && Check[0]) begin
+        RoomBound : assert (vpos_t'(rsv_ptr[q] - base_q[q]) <= vpos_t'(SegWords));
+        FrontierBehindRsvPtr :
+        assert (vpos_t'(frontier[q] - base_q[q]) <= vpos_t'(rsv_ptr[q] - base_q[q]));
+        ReadBehindFrontier :
+        assert (vpos_t'(read_ptr_q[q] - base_q[q]) <= vpos_t'(frontier[q] - base_q[q]));
+      end
+    end
+  end
+
+  // reachability
+  always_ff @(posedge clk_i) begin
+    if (checking) begin
+      TrackedReadBack : cover (track_pipe_q[2] && track_ctx_q >= ctx_t'(NumPorts));
+      SecondRead : cover (second_read_q && first_read_q);
+      LongWait : cover (wait_q[0] == WaitW'(GrantBound - 1));
+    end
+  end
+
+endmodule
