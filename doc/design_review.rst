@@ -40,7 +40,7 @@ Findings on the first plan
      - A staged frame is reserved only when its port's best-effort context is
        free, so every reservation has an active writer and ages follow
        reservation order.
-     - Top-level test ``review_stage_order``, and the egress assertion that no
+     - Top-level test ``review`` (case a), and the egress assertion that no
        read reaches the frontier, on in every test.
    * - 3
      - A scheduled frame reserves 382 words, carries 64 bytes with a bad FCS
@@ -52,7 +52,7 @@ Findings on the first plan
        the SRAM. Its final status is shown to the egress for one cycle before
        it retires, and an egress that read an open header of a retired writer
        reads the header again.
-     - Top-level test ``review_ct_errored``, egress unit test (re-read case).
+     - Top-level test ``review`` (case b), egress unit test (re-read case).
    * - 4
      - The second word of a line-rate ingress comes 2 or 3 cycles after the
        first, so a start rule that waits for a word of lead starts about 4% of
@@ -79,7 +79,8 @@ Findings on the first plan
      - The delayed timebase stays as the gate's fixed latency (P = 64). A step
        is an advance outside a normal range around 15.625 ns, and steps must
        be at least P cycles apart.
-     - See the gate tests.
+     - Gate unit test, top-level tests ``gate_schedule`` and
+       ``gate_step_back``.
    * - 7
      - A waiting shadow list closes the best-effort gate at its base time, but
        a frame started just before passes the guard band against the active
@@ -88,7 +89,7 @@ Findings on the first plan
      - While a list waits, the next close is the earlier of the active list's
        next close and the handover. The step resolver decides which list is in
        force.
-     - See the gate tests.
+     - Gate unit test, top-level test ``gate_handover``.
    * - 8
      - Reset asserts while an ingress is 200 words into a frame. After reset
        the MAC continues the frame and the tail is taken as a new frame.
@@ -219,8 +220,8 @@ egress start of best effort, and the gate's guard band and shadow lists.
      - high
      - The next frame waits in the 512-word cut-through FIFO and is reserved
        in the cycle after the previous frame's header rewrite.
-     - Ingress unit test (waiting frame), top-level test
-       ``review_converge``.
+     - Ingress unit test (waiting frame), top-level test ``review``
+       (case e).
    * - 19
      - A scheduled frame read into the egress FIFO while its gate is closed
        holds best effort back for the whole closed time, so the port's
@@ -245,7 +246,7 @@ egress start of best effort, and the gate's guard band and shadow lists.
      - high
      - A commit is refused unless its base is at least 25,000 ns after the
        time input, two maximum wire times plus margin.
-     - Gate unit test.
+     - Gate unit test, top-level test ``gate_commit``.
    * - 22
      - Steps exactly 64 cycles apart, which the step rule allows, keep a
        commit waiting for a cycle without a step in flight, so APB hangs.
@@ -257,7 +258,7 @@ egress start of best effort, and the gate's guard band and shadow lists.
        handover.
      - medium
      - CONTROL gains a CANCEL bit that withdraws a pending list.
-     - Gate unit test.
+     - Gate unit test, top-level test ``gate_cancel``.
    * - 24
      - A best-effort frame queried in the two cycles after the previous
        frame's start is judged without that frame on the wire and can overlap
