@@ -351,7 +351,8 @@ after a frame start. It presents the frame's first beat in cycle c + 2, where c
 is the first cycle whose query is answered with a fit, so a frame starts in the
 first cycle of a window in which it fits. A best-effort frame whose first beat
 is presented in cycle s goes before every scheduled frame that was not yet
-waiting with its gate open in cycle s - 1.
+waiting with its gate open in cycle s - 2. A query presented in a cycle in
+which a scheduled frame waits with its gate open is void.
 
 Scheduled frames
 ^^^^^^^^^^^^^^^^

@@ -127,6 +127,12 @@ module tb_mtm_egress;
   bit fits_prev;
   bit be_first_prev;
   int query_count;
+  int first_fit_query;
+  int race_fits[3];
+  bit race_armed;
+  int race_g;
+  frame_c race_be;
+  frame_c race_sched;
 
   int count_too_long;
   int count_underrun;
@@ -385,12 +391,17 @@ module tb_mtm_egress;
         watch_reads++;
       end
       if (m_tvalid && !in_frame) begin
+        if (race_armed && expected.size() == 0) race_order();
         in_frame = 1'b1;
         frame_first_valid = cycle;
         beat_index = 0;
         check_be_start();
       end
       check_query();
+      if (race_armed && first_fit_query < 0 && query_prev && gate_status.be_fits &&
+          !gate_status.be_never_fits && enable) begin
+        first_fit_query = cycle - 1;
+      end
       // sampled before check_beat, which closes a one-beat frame in this same cycle
       be_first_prev = in_frame_first();
       if (wire_busy && !m_tvalid && wire_taken < (125 * (cycle - wire_start)) / 256 + 1) begin
@@ -412,8 +423,10 @@ module tb_mtm_egress;
       end
       if (m_tvalid) $fatal(1, "cycle %0d: query while a beat is on the port", cycle);
     end
-    // the query that follows a fitting one is void, its frame has already started
-    if (query_prev2 && fits_prev && !be_first_prev && !in_frame_first()) begin
+    // the query that follows a fitting one is void, its frame has already started, and so is a
+    // query presented in the cycle the scheduled gate opens, its frame is put back in that cycle
+    if (query_prev2 && fits_prev && !be_first_prev && !in_frame_first() &&
+        !(race_armed && cycle - 2 == race_g)) begin
       $fatal(1, "cycle %0d: fitting answer in the previous cycle, no best-effort start", cycle);
     end
   endtask
@@ -785,6 +798,59 @@ module tb_mtm_egress;
       $fatal(1, "slow writers counted %0d underruns", count_underrun - underruns);
   endtask
 
+  // best effort goes first only when its first fitting query came before the scheduled gate opened
+  task automatic race_order();
+    if (first_fit_query >= 0 && first_fit_query <= race_g - 1) begin
+      expect_frame(race_be, StartExact, first_fit_query + 2);
+      expect_frame(race_sched, StartNotBefore, reopen_start(race_sched, race_g));
+    end else begin
+      expect_frame(race_sched, StartExact, reopen_start(race_sched, race_g));
+      expect_frame(race_be, StartAny, 0);
+    end
+  endtask
+
+  // scheduled gate opens in cycle g with a scheduled frame waiting and a best-effort frame queried
+  // around g, either from a gate that turns fitting or from a frame that becomes complete
+  task automatic race_case(int sched_len, int be_lead, int fit_offset, bit fit_never);
+    int c0;
+    int g;
+    int unused;
+    c0 = cycle + 3;
+    set_sched_gate(1'b0, unused);
+    race_sched = plan_sched(c0, sched_len, 1522, 77, 0, 1'b0, 0, 0);
+    g = c0 + 200;
+    race_g = g;
+    first_fit_query = -1;
+    be_open_from = fit_never ? g + 100000 : g + fit_offset + 2;
+    race_be = plan_be(g - be_lead, 200);
+    race_armed = 1'b1;
+    wait_cycles(g - 1 - cycle);
+    set_sched_gate(1'b1, unused);
+    if (unused != g) $fatal(1, "gate opened in %0d, want %0d", unused, g);
+    wait_cycles(40);
+    be_open_from = 0;
+    drain();
+    race_armed   = 1'b0;
+    be_open_from = 0;
+    if (first_fit_query - g >= -2 && first_fit_query - g <= 0) race_fits[first_fit_query-g+2]++;
+  endtask
+
+  task automatic test_reopen_race();
+    int lens[2];
+    lens = '{120, 1500};
+    foreach (lens[i]) begin
+      for (int d = -3; d <= 2; d++) race_case(lens[i], 120, d, 1'b0);
+      race_case(lens[i], 120, 0, 1'b1);
+      for (int k = 45; k <= 70; k++) race_case(lens[i], k, -100, 1'b0);
+      for (int k = 45; k <= 70; k++) race_case(lens[i], k, 0, 1'b1);
+    end
+    foreach (race_fits[i]) begin
+      if (race_fits[i] == 0) $fatal(1, "no first fitting query in cycle g%0d", i - 2);
+    end
+    $display("gate opening races: first fitting query in g-2, g-1, g %0d, %0d, %0d times",
+             race_fits[0], race_fits[1], race_fits[2]);
+  endtask
+
   // short best-effort frames back to back, with random answers from the gate
   task automatic test_query();
     int queries;
@@ -829,6 +895,7 @@ module tb_mtm_egress;
     test_fast_mac();
     test_slow_underrun();
     test_query();
+    test_reopen_race();
 
     if (count_underrun != model_underrun) begin
       $fatal(1, "underrun counted %0d, port-terms model %0d", count_underrun, model_underrun);
