@@ -66,13 +66,15 @@ module mtm_gate_exec
   assign lead_ns = tb_i.ns[TapLead];
   assign load = tb_i.valid[TapLead] && tb_i.mark[TapLead];
 
-  // A pending handover that comes no later than the successor replaces it. The successor itself
-  // is kept, so that a cancelled handover leaves the list running. While a fetch is under way the
-  // successor starts after the gate time, so a handover that is due comes first.
-  assign take_handover = handover_i.valid && (!next_q.valid || (handover_i.start <= next_q.start));
-  assign upcoming = take_handover ? handover_i : next_q;
+  // A pending handover replaces the successor when it comes no later than the successor or when
+  // it is due. A successor due in the same cycle but earlier than the handover is skipped, because
+  // the new list is already in force in that cycle. The successor itself is kept, so that a
+  // cancelled handover leaves the list running.
   assign next_due = next_q.valid && (lead_ns >= next_q.start);
   assign handover_due = handover_i.valid && (lead_ns >= handover_i.start);
+  assign take_handover = handover_i.valid &&
+                         (handover_due || !next_q.valid || (handover_i.start <= next_q.start));
+  assign upcoming = take_handover ? handover_i : next_q;
   assign event_due = tb_i.valid[TapLead] && !tb_i.mark[TapLead] &&
                      (take_handover ? handover_due : next_due);
   assign fetch_cycle = cfg_i[fetch_list_q].cycle;
@@ -193,5 +195,7 @@ module mtm_gate_exec
   `MTM_ASSERT(SuccessorOwnList, next_q.valid |-> !next_q.handover)
   `MTM_COVER(HandoverEvent, event_due && take_handover)
   `MTM_COVER(HandoverDuringFetch, event_due && take_handover && (fetch_q != FetIdle))
+  `MTM_COVER(HandoverOverEvent,
+             event_due && take_handover && next_due && (next_q.start < handover_i.start))
 
 endmodule

@@ -668,6 +668,61 @@ module tb_mtm_gate;
     return make_list(base, cycle, '{0, cycle - window}, '{1, 0}, '{0, 1});
   endfunction
 
+  // handover in a cycle that also meets an event of the active list, the advance locked
+  int directed = 0;
+
+  task automatic handover_near_event(int lock, longint unsigned late, longint unsigned lead,
+                                     longint unsigned target = 0);
+    GateList o;
+    GateList n;
+    int h;
+    int hc;
+    int span;
+    int travel;
+    longint unsigned tg;
+    longint unsigned hand;
+    longint unsigned ev;
+    span = lock / 256;
+    adv_lock = lock;
+    if (target != 0) begin
+      travel = span * (4500 - Delay);
+      step_to_ns(target - 64'(travel));
+      h = last_step + 4500;
+      run(Delay + 4);
+    end else begin
+      run(2);
+      h = cyc + 4500;
+    end
+    tg = predict_ns(h - Delay);
+    hand = tg - late;
+    ev = hand - lead;
+
+    // the active list closes both gates at ev
+    o = make_list(0, 4_000, '{0, 2_000}, '{1, 0}, '{1, 0});
+    o.base = ev - 2_000 - ((ev - 2_000 - now_ns() - 30_000) / 4_000) * 4_000;
+    load_list(o);
+    commit(o, 1'b1);
+    while (reach_cycle(o.base) < 0) @(posedge clk);
+    hc = reach_cycle(o.base);
+    while (cyc <= hc + 2) @(posedge clk);
+
+    // the new list opens both gates at its base
+    n = make_list(hand, 4_000, '{0, 2_000}, '{1, 0}, '{1, 0});
+    load_list(n);
+    commit(n, 1'b1);
+    while (cyc <= h + 4) @(posedge clk);
+    if (!(gate_ns(h - 1) < hand && gate_ns(h) >= hand && gate_ns(h) == tg)) begin
+      $fatal(1, "handover time %0d missed cycle %0d", hand, h);
+    end
+    if (list_at[h-1] != lists.size() - 2 || list_at[h] != lists.size() - 1) begin
+      $fatal(1, "new list not in force from cycle %0d", h);
+    end
+    $display("handover at %0d in cycle %0d, event of the active list at %0d, gate times %0d %0d",
+             hand, h, ev, gate_ns(h - 1), gate_ns(h));
+    directed++;
+    adv_lock = -1;
+  endtask
+
   // scenario
   initial begin
     GateList a, b, c, d, bad;
@@ -1079,7 +1134,21 @@ module tb_mtm_gate;
     end
     $display("short cycle far from its base done");
 
-    if (handovers != 11) $fatal(1, "%0d handovers, expected 11", handovers);
+    // the handover wins over an event of the active list due in the same cycle
+    handover_near_event(4096, 0, 1, 64'd5_000_007_969_636);
+    handover_near_event(4096, 0, 7);
+    handover_near_event(4096, 0, 15);
+    handover_near_event(4096, 0, 0);
+    handover_near_event(4096, 4, 7);
+    handover_near_event(4096, 0, 16);
+    handover_near_event(4096, 0, 23);
+    handover_near_event(3840, 0, 7, 64'd5_000_007_969_635);
+    handover_near_event(3840, 0, 15);
+    $display("handovers next to events of the active list done");
+
+    if (handovers != 11 + 2 * directed) begin
+      $fatal(1, "%0d handovers, expected %0d", handovers, 11 + 2 * directed);
+    end
     if (commits_in_flight < 2)
       $fatal(1, "only %0d commits met a step in flight", commits_in_flight);
     if (cancels_taken != 4 || cancels_refused != 3) begin
