@@ -733,9 +733,9 @@ Same-cycle outcomes at the gate
    * - time input passes H, then a backward step to before H within 64 cycles
      - the handover happens when the gate time reaches H, and the new list
        stays active after the step
-   * - active list event at exactly H, or shortly before H while the executor
-       fetches the next entry
-     - the new list's entry 0 is in force at H
+   * - active list event at exactly H, or due in the handover cycle before H
+     - the handover wins, the event is dropped and the new list's entry 0 is
+       in force from that cycle
    * - ``tx_start_i`` in a step cycle
      - the frame starts at the end of the busy time carried across the step
    * - query whose judged cycle lies near a step
