@@ -82,7 +82,7 @@ the large build unless stated. Targets come from the requirements.
 | scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames (952 with the second beat after 2 cycles, 48 after 3) | `make test` (latency) |
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles | `make test` (latency) |
 | scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 174 frames | `make test` (latency_gated) |
-| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port, 225 steps (121 forward, 104 back) and handovers | no error | 1 held start one cycle late out of 7,905 held starts and 1,843 open-gate starts (known issue) | `make test` (gate_schedule) |
+| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port, 225 steps (121 forward, 104 back) and handovers | no error | no error in 7,905 held starts and 1,843 open-gate starts | `make test` (gate_schedule) |
 | best-effort frames on the wire in a closed window, 100% best-effort load on every port | none | none in 19,635 frames checked | `make test` (gate_schedule) |
 | uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles | no loss | 720 of 6,961 frames dropped (be_full), 10.3% (known issue) | `make test` (uniform90) |
 | the same on the small build | no loss | 333 of 3,452 frames dropped (be_full), 9.6% (known issue) | `make test` (uniform90.small) |
@@ -122,9 +122,6 @@ placement only, a false path through the unbuffered synchronized reset net.
   (uniform90 and uniform90.small fail and are listed in
   `dv/tests/known_failures.txt`). At 100% load with one input per output,
   0.17% of best-effort frames are dropped for the same reason (latency test).
-- In gate_schedule one scheduled frame held by a closed gate starts one cycle
-  late (g + 9 instead of g + 8) when a handover opens its gate while the port
-  carries best-effort traffic. The test fails and is listed.
 - The guard band counts wire time in nominal nanoseconds. When the time input
   runs faster than nominal, a frame ends later in gate time than W(L) says
   (by the rate error times the wire time, 1.2 ns for a 1,522-byte frame at
