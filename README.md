@@ -83,7 +83,8 @@ the large build unless stated. Targets come from the requirements.
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles | `make test` (latency) |
 | scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 174 frames | `make test` (latency_gated) |
 | gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port, 225 steps (121 forward, 104 back) and handovers | no error | no error in 7,905 held starts and 1,843 open-gate starts | `make test` (gate_schedule) |
-| best-effort frames on the wire in a closed window, 100% best-effort load on every port | none | none in 19,635 frames checked | `make test` (gate_schedule) |
+| the same on the small build | no error | no error in 4,037 held starts and 877 open-gate starts, 233 steps | `make test` (gate_schedule.small) |
+| best-effort frames on the wire in a closed window, 100% best-effort load on every port | none | none in 19,635 frames checked (9,982 on the small build) | `make test` (gate_schedule) |
 | uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles | no loss | 720 of 6,961 frames dropped (be_full), 10.3% (known issue) | `make test` (uniform90) |
 | the same on the small build | no loss | 333 of 3,452 frames dropped (be_full), 9.6% (known issue) | `make test` (uniform90.small) |
 | buffer core proofs on the formal build | proved | bank rules proved unbounded (pdr), no word lost or duplicated to depth 11 and 14, reservation order to depth 15, write granted within 17 cycles to depth 24 | `make formal` |
