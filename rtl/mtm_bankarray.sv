@@ -4,10 +4,7 @@ module mtm_bankarray
   import mtm_pkg::*;
 (
     input  logic                     clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                     rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  bank_cmd_t [NumPorts-1:0] wr_cmd_i,
     input  word_t     [NumPorts-1:0] wr_data_i,
     input  bank_cmd_t [NumPorts-1:0] rd_cmd_i,

@@ -6,10 +6,7 @@ module mtm_egress
     parameter int unsigned Port = 0
 ) (
     input  logic         clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic         rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic         enable_i,
     input  vpos_t        be_frontier_i,
     input  vpos_t        sched_frontier_i,

@@ -7,10 +7,7 @@ module mtm_egress_fifo #(
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic              rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic              flush_i,
     input  logic              push_i,
     input  logic [ Width-1:0] data_i,

@@ -4,10 +4,7 @@ module mtm_egress_out
   import mtm_pkg::*;
 (
     input  logic      clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic      rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic      load_i,
     input  logic      first_i,
     input  logic      last_i,

@@ -7,10 +7,7 @@ module mtm_gate
     parameter int unsigned Port = 0
 ) (
     input  logic         clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic         rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  gate_tb_t     tb_i,
     input  reg_req_t     cfg_req_i,
     output reg_rsp_t     cfg_rsp_o,

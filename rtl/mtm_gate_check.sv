@@ -5,10 +5,7 @@ module mtm_gate_check
   import mtm_gate_pkg::*;
 (
     input  logic                        clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                        rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                        start_i,
     input  logic                        list_i,
     input  cycle_t                      cycle_i,

@@ -5,10 +5,7 @@ module mtm_gate_exec
   import mtm_gate_pkg::*;
 (
     input  logic              clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic              rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     // only the lead tap of the time base is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  gate_tb_t          tb_i,

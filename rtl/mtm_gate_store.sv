@@ -5,10 +5,7 @@ module mtm_gate_store
   import mtm_gate_pkg::*;
 (
     input  logic                        clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                        rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                        entry_wr_en_i,
     input  logic                        entry_wr_list_i,
     input  index_t                      entry_wr_index_i,

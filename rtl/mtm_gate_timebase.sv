@@ -5,10 +5,7 @@ module mtm_gate_timebase
   import mtm_gate_pkg::*;
 (
     input  logic               clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic               rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic     [NsW-1:0] time_ns_i,
     input  logic     [    7:0] time_frac_i,
     output gate_tb_t           tb_o

@@ -4,10 +4,7 @@ module mtm_ingress
   import mtm_pkg::*;
 (
     input  logic                            clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                            rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                            s_tvalid_i,
     output logic                            s_tready_o,
     input  word_t                           s_tdata_i,

@@ -7,10 +7,7 @@ module mtm_ingress_ctfifo
     parameter int unsigned HeadDepth = 3
 ) (
     input  logic  clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic  rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic  flush_i,
     input  logic  push_i,
     input  word_t push_data_i,

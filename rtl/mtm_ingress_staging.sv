@@ -7,10 +7,7 @@ module mtm_ingress_staging
     parameter int unsigned BufDepth  = 3
 ) (
     input  logic        clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic        rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic        beat_valid_i,
     input  logic        beat_first_i,
     input  logic        beat_last_i,

@@ -4,10 +4,7 @@ module mtm_regs
   import mtm_pkg::*;
 (
     input  logic                         clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                         rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                         psel_i,
     input  logic                         penable_i,
     input  logic                         pwrite_i,

@@ -4,10 +4,7 @@ module mtm_regs_counter #(
     parameter int unsigned Width = 32
 ) (
     input  logic             clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic             rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic             inc_i,
     input  logic             clear_i,
     output logic [Width-1:0] count_o

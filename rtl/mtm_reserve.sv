@@ -4,10 +4,7 @@ module mtm_reserve
   import mtm_pkg::*;
 (
     input  logic                           clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                           rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  sched_rsv_req_t [ NumPorts-1:0] sched_rsv_req_i,
     output sched_rsv_rsp_t [ NumPorts-1:0] sched_rsv_rsp_o,
     input  be_rsv_req_t    [ NumPorts-1:0] be_rsv_req_i,

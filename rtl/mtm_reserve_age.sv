@@ -4,10 +4,7 @@ module mtm_reserve_age
   import mtm_pkg::*;
 (
     input  logic                                    clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                                    rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic [NumContexts-1:0]                  new_i,
     output logic [NumContexts-1:0][NumContexts-1:0] older_o
 );

@@ -4,10 +4,7 @@ module mtm_reserve_arb
   import mtm_pkg::*;
 (
     input  logic                               clk_i,
-    // the assertions sample rst_ni in their disable condition, the flops use it asynchronously
-    /* verilator lint_off SYNCASYNCNET */
     input  logic                               rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic  [NumPorts-1:0]               live_i,
     input  bank_t [NumPorts-1:0]               bank_i,
     input  logic  [NumPorts-1:0][NumPorts-1:0] older_i,

@@ -4,7 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "*/mtm_pkg.sv"
 
 // the synchronized reset drives asynchronous resets and, through the assertion macros, disable iff
-lint_off -rule SYNCASYNCNET -file "*/mtm_reset_sync.sv"
+lint_off -rule SYNCASYNCNET -file "*rtl/mtm_*.sv"
 
 // write grants return to the ingress ports, whose requests come from flops; the vector is only
 // shared between ports, which Verilator reports as circular before splitting it
