@@ -1,32 +1,32 @@
 module mtm_top
   import mtm_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic      [NumPorts-1:0] s_axis_tvalid_i,
-  output logic      [NumPorts-1:0] s_axis_tready_o,
-  input  word_t     [NumPorts-1:0] s_axis_tdata_i,
-  input  keep_t     [NumPorts-1:0] s_axis_tkeep_i,
-  input  logic      [NumPorts-1:0] s_axis_tlast_i,
-  input  ing_user_t [NumPorts-1:0] s_axis_tuser_i,
-  output logic      [NumPorts-1:0] m_axis_tvalid_o,
-  input  logic      [NumPorts-1:0] m_axis_tready_i,
-  output word_t     [NumPorts-1:0] m_axis_tdata_o,
-  output keep_t     [NumPorts-1:0] m_axis_tkeep_o,
-  output logic      [NumPorts-1:0] m_axis_tlast_o,
-  output egr_user_t [NumPorts-1:0] m_axis_tuser_o,
-  input  logic                     psel_i,
-  input  logic                     penable_i,
-  input  logic                     pwrite_i,
-  input  logic      [ApbAddrW-1:0] paddr_i,
-  input  word_t                    pwdata_i,
-  input  keep_t                    pstrb_i,
-  input  logic      [         2:0] pprot_i,
-  output logic                     pready_o,
-  output word_t                    prdata_o,
-  output logic                     pslverr_o,
-  input  logic      [        63:0] time_ns_i,
-  input  logic      [         7:0] time_frac_i
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic      [NumPorts-1:0] s_axis_tvalid_i,
+    output logic      [NumPorts-1:0] s_axis_tready_o,
+    input  word_t     [NumPorts-1:0] s_axis_tdata_i,
+    input  keep_t     [NumPorts-1:0] s_axis_tkeep_i,
+    input  logic      [NumPorts-1:0] s_axis_tlast_i,
+    input  ing_user_t [NumPorts-1:0] s_axis_tuser_i,
+    output logic      [NumPorts-1:0] m_axis_tvalid_o,
+    input  logic      [NumPorts-1:0] m_axis_tready_i,
+    output word_t     [NumPorts-1:0] m_axis_tdata_o,
+    output keep_t     [NumPorts-1:0] m_axis_tkeep_o,
+    output logic      [NumPorts-1:0] m_axis_tlast_o,
+    output egr_user_t [NumPorts-1:0] m_axis_tuser_o,
+    input  logic                     psel_i,
+    input  logic                     penable_i,
+    input  logic                     pwrite_i,
+    input  logic      [ApbAddrW-1:0] paddr_i,
+    input  word_t                    pwdata_i,
+    input  keep_t                    pstrb_i,
+    input  logic      [         2:0] pprot_i,
+    output logic                     pready_o,
+    output word_t                    prdata_o,
+    output logic                     pslverr_o,
+    input  logic      [        63:0] time_ns_i,
+    input  logic      [         7:0] time_frac_i
 );
 
   logic rst_n;
@@ -68,86 +68,86 @@ module mtm_top
   tx_start_t [NumPorts-1:0] tx_start;
 
   mtm_reset_sync u_reset_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   mtm_regs u_regs (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .psel_i      (psel_i),
-    .penable_i   (penable_i),
-    .pwrite_i    (pwrite_i),
-    .paddr_i     (paddr_i),
-    .pwdata_i    (pwdata_i),
-    .pstrb_i     (pstrb_i),
-    .pprot_i     (pprot_i),
-    .pready_o    (pready_o),
-    .prdata_o    (prdata_o),
-    .pslverr_o   (pslverr_o),
-    .stream_cfg_o(stream_cfg),
-    .ingress_en_o(ingress_en),
-    .egress_en_o (egress_en),
-    .ing_evt_i   (ing_evt),
-    .egr_evt_i   (egr_evt),
-    .gate_req_o  (gate_req),
-    .gate_rsp_i  (gate_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .psel_i      (psel_i),
+      .penable_i   (penable_i),
+      .pwrite_i    (pwrite_i),
+      .paddr_i     (paddr_i),
+      .pwdata_i    (pwdata_i),
+      .pstrb_i     (pstrb_i),
+      .pprot_i     (pprot_i),
+      .pready_o    (pready_o),
+      .prdata_o    (prdata_o),
+      .pslverr_o   (pslverr_o),
+      .stream_cfg_o(stream_cfg),
+      .ingress_en_o(ingress_en),
+      .egress_en_o (egress_en),
+      .ing_evt_i   (ing_evt),
+      .egr_evt_i   (egr_evt),
+      .gate_req_o  (gate_req),
+      .gate_rsp_i  (gate_rsp)
   );
 
   // ingress ports
   for (genvar p = 0; p < NumPorts; p++) begin : g_ingress
     mtm_ingress u_ingress (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .s_tvalid_i     (s_axis_tvalid_i[p]),
-      .s_tready_o     (s_axis_tready_o[p]),
-      .s_tdata_i      (s_axis_tdata_i[p]),
-      .s_tkeep_i      (s_axis_tkeep_i[p]),
-      .s_tlast_i      (s_axis_tlast_i[p]),
-      .s_tuser_i      (s_axis_tuser_i[p]),
-      .itime_i        (time_ns_i[ITimeLsb+:ITimeW]),
-      .enable_i       (ingress_en[p]),
-      .stream_cfg_i   (stream_cfg),
-      .sched_rsv_req_o(sched_rsv_req[p]),
-      .sched_rsv_rsp_i(sched_rsv_rsp[p]),
-      .be_rsv_req_o   (be_rsv_req[p]),
-      .be_rsv_ack_i   (be_rsv_ack[p]),
-      .be_rsv_rsp_i   (be_rsv_rsp[p]),
-      .wr_req_o       (wr_req[p]),
-      .wr_gnt_i       (wr_gnt[p]),
-      .evt_o          (ing_evt[p])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .s_tvalid_i     (s_axis_tvalid_i[p]),
+        .s_tready_o     (s_axis_tready_o[p]),
+        .s_tdata_i      (s_axis_tdata_i[p]),
+        .s_tkeep_i      (s_axis_tkeep_i[p]),
+        .s_tlast_i      (s_axis_tlast_i[p]),
+        .s_tuser_i      (s_axis_tuser_i[p]),
+        .itime_i        (time_ns_i[ITimeLsb+:ITimeW]),
+        .enable_i       (ingress_en[p]),
+        .stream_cfg_i   (stream_cfg),
+        .sched_rsv_req_o(sched_rsv_req[p]),
+        .sched_rsv_rsp_i(sched_rsv_rsp[p]),
+        .be_rsv_req_o   (be_rsv_req[p]),
+        .be_rsv_ack_i   (be_rsv_ack[p]),
+        .be_rsv_rsp_i   (be_rsv_rsp[p]),
+        .wr_req_o       (wr_req[p]),
+        .wr_gnt_i       (wr_gnt[p]),
+        .evt_o          (ing_evt[p])
     );
 
     assign wr_data[p] = wr_req[p].data;
   end
 
   mtm_reserve u_reserve (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .sched_rsv_req_i(sched_rsv_req),
-    .sched_rsv_rsp_o(sched_rsv_rsp),
-    .be_rsv_req_i   (be_rsv_req),
-    .be_rsv_ack_o   (be_rsv_ack),
-    .be_rsv_rsp_o   (be_rsv_rsp),
-    .wr_req_i       (wr_req),
-    .wr_gnt_o       (wr_gnt),
-    .wr_cmd_o       (wr_cmd),
-    .rd_busy_i      (rd_busy),
-    .frontier_o     (frontier),
-    .rsv_ptr_o      (rsv_ptr),
-    .head_status_o  (head_status),
-    .release_i      (release_vpos)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .sched_rsv_req_i(sched_rsv_req),
+      .sched_rsv_rsp_o(sched_rsv_rsp),
+      .be_rsv_req_i   (be_rsv_req),
+      .be_rsv_ack_o   (be_rsv_ack),
+      .be_rsv_rsp_o   (be_rsv_rsp),
+      .wr_req_i       (wr_req),
+      .wr_gnt_o       (wr_gnt),
+      .wr_cmd_o       (wr_cmd),
+      .rd_busy_i      (rd_busy),
+      .frontier_o     (frontier),
+      .rsv_ptr_o      (rsv_ptr),
+      .head_status_o  (head_status),
+      .release_i      (release_vpos)
   );
 
   mtm_bankarray u_bankarray (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_n),
-    .wr_cmd_i (wr_cmd),
-    .wr_data_i(wr_data),
-    .rd_cmd_i (rd_cmd),
-    .rd_busy_o(rd_busy),
-    .rd_data_o(rd_data)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .wr_cmd_i (wr_cmd),
+      .wr_data_i(wr_data),
+      .rd_cmd_i (rd_cmd),
+      .rd_busy_o(rd_busy),
+      .rd_data_o(rd_data)
   );
 
   // egress ports
@@ -156,30 +156,30 @@ module mtm_top
     localparam int unsigned SchedQueue = NumPorts + p;
 
     mtm_egress #(
-      .Port(p)
+        .Port(p)
     ) u_egress (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .enable_i        (egress_en[p]),
-      .be_frontier_i   (frontier[BeQueue]),
-      .sched_frontier_i(frontier[SchedQueue]),
-      .be_rsv_ptr_i    (rsv_ptr[BeQueue]),
-      .sched_rsv_ptr_i (rsv_ptr[SchedQueue]),
-      .head_status_i   (head_status[p]),
-      .be_release_o    (release_vpos[BeQueue]),
-      .sched_release_o (release_vpos[SchedQueue]),
-      .rd_cmd_o        (rd_cmd[p]),
-      .rd_data_i       (rd_data[p]),
-      .gate_query_o    (gate_query[p]),
-      .gate_status_i   (gate_status[p]),
-      .tx_start_o      (tx_start[p]),
-      .m_tvalid_o      (m_axis_tvalid_o[p]),
-      .m_tready_i      (m_axis_tready_i[p]),
-      .m_tdata_o       (m_axis_tdata_o[p]),
-      .m_tkeep_o       (m_axis_tkeep_o[p]),
-      .m_tlast_o       (m_axis_tlast_o[p]),
-      .m_tuser_o       (m_axis_tuser_o[p]),
-      .evt_o           (egr_evt[p])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .enable_i        (egress_en[p]),
+        .be_frontier_i   (frontier[BeQueue]),
+        .sched_frontier_i(frontier[SchedQueue]),
+        .be_rsv_ptr_i    (rsv_ptr[BeQueue]),
+        .sched_rsv_ptr_i (rsv_ptr[SchedQueue]),
+        .head_status_i   (head_status[p]),
+        .be_release_o    (release_vpos[BeQueue]),
+        .sched_release_o (release_vpos[SchedQueue]),
+        .rd_cmd_o        (rd_cmd[p]),
+        .rd_data_i       (rd_data[p]),
+        .gate_query_o    (gate_query[p]),
+        .gate_status_i   (gate_status[p]),
+        .tx_start_o      (tx_start[p]),
+        .m_tvalid_o      (m_axis_tvalid_o[p]),
+        .m_tready_i      (m_axis_tready_i[p]),
+        .m_tdata_o       (m_axis_tdata_o[p]),
+        .m_tkeep_o       (m_axis_tkeep_o[p]),
+        .m_tlast_o       (m_axis_tlast_o[p]),
+        .m_tuser_o       (m_axis_tuser_o[p]),
+        .evt_o           (egr_evt[p])
     );
   end
 
@@ -187,25 +187,25 @@ module mtm_top
   mtm_gate_pkg::gate_tb_t gate_tb;
 
   mtm_gate_timebase u_gate_timebase (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .time_ns_i  (time_ns_i),
-    .time_frac_i(time_frac_i),
-    .tb_o       (gate_tb)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .time_ns_i  (time_ns_i),
+      .time_frac_i(time_frac_i),
+      .tb_o       (gate_tb)
   );
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_gate
     mtm_gate #(
-      .Port(p)
+        .Port(p)
     ) u_gate (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_n),
-      .tb_i      (gate_tb),
-      .cfg_req_i (gate_req),
-      .cfg_rsp_o (gate_rsp[p]),
-      .query_i   (gate_query[p]),
-      .status_o  (gate_status[p]),
-      .tx_start_i(tx_start[p])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_n),
+        .tb_i      (gate_tb),
+        .cfg_req_i (gate_req),
+        .cfg_rsp_o (gate_rsp[p]),
+        .query_i   (gate_query[p]),
+        .status_o  (gate_status[p]),
+        .tx_start_i(tx_start[p])
     );
   end
 
