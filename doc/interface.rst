@@ -267,24 +267,132 @@ stream's maximum length. Its header is written first with open set and
 rewritten when the frame ends with the final length and errored flag. The
 egress skips the reserved words that a shorter frame leaves unused.
 
-A queue has room for a frame when the frame's reserved words fit between the
-reservation position and the release position of its egress, which is the
-header of the frame the egress is reading (or its read position between
-frames). The release position passes a scheduled frame only after the
-frame's final header has been written, so a header rewrite never lands on a
-newer frame. A frame that does not fit is dropped and counted.
+The release position of a queue is the header of the frame its egress is
+reading, or its read position between frames. The release position passes a
+scheduled frame only after the frame's final header has been written, so a
+header rewrite never lands on a newer frame. A scheduled queue has room for a
+frame when the frame's reserved words fit between its reservation position
+and its release position. A frame that does not fit is dropped and counted
+(sched_full). Best-effort queues follow the rules of the next section.
 
-Pool segments and the multicast ring
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Pool segments and detours
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
-This version has no pool segments and no multicast ring. Every queue uses its
-fixed segment alone, and a best-effort frame with more than one destination is
-dropped and counted as with the ring off (ring_drop). When pool segments are
-added, a best-effort reservation takes a new pool segment when the queue's
-occupancy is above its threshold, and also when the frame does not fit in the
-free words of the place it would otherwise go, including the return point
-after a pool segment. A frame is dropped for lack of room only when neither
-applies or the pool has no free segment.
+The banks above the fixed banks form the pool. They are grouped into pool
+segments of F banks, numbered from 0, and segment s holds banks
+``N * 2 * F + s * F`` to ``N * 2 * F + s * F + F - 1``. A pool segment has the
+shape of a fixed segment: its word k lies in bank ``N * 2 * F + s * F + k mod F``
+at row ``k div F``. The large build has 32 pool segments, the small build 16
+and the formal build 2. This version has no multicast ring, so every pool bank
+belongs to a segment.
+
+Only best-effort queues use the pool. A best-effort queue holds its fixed
+segment and any number of pool segments. Each pool segment is held by at most
+one queue at a time, so two queues never write or read one bank. A queue keeps
+these counts, all of which reset to zero:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Meaning
+   * - U
+     - occupancy: reservation position minus release position, in words
+   * - h
+     - pool segments held by the queue
+   * - C
+     - capacity, ``SegWords * (1 + h)``, with SegWords = 1024 (8 in the
+       formal build)
+   * - fixed count
+     - words reserved in the fixed segment, modulo 2 x SegWords; the next
+       fixed-segment word is at offset ``fixed count mod SegWords``
+   * - fixed free
+     - SegWords minus the fixed words reserved and not yet released (below)
+
+The queue is above its threshold when ``1024 * U > T * C``, where T is
+``POOL_CFG.THRESHOLD`` (reset value 717, about 70%). U and C are taken before
+the frame being placed.
+
+Placement
+"""""""""
+
+A best-effort frame of W words (its exact reservation) is placed when its
+reservation is decided. Where the queue stands decides the cases. A frame
+never spans more than two segments, and its placement is fixed at reservation.
+
+While the queue's reservation position is in its fixed segment:
+
+* The frame detours when the pool is enabled (``POOL_CFG.ENABLE``), the queue
+  has fewer than two detour records, a pool segment is free, and either the
+  queue is above its threshold or W exceeds the fixed free words. It is
+  placed at word 0 of the free segment with the lowest number. The queue
+  records a detour: the vpos of the frame (leave point), the segment, and the
+  fixed count (return count). h grows by one.
+* Otherwise the frame is placed in the fixed segment when W is at most the
+  fixed free words, at offset ``fixed count mod SegWords``, and the fixed count
+  grows by W.
+* Otherwise the frame is dropped.
+
+While the queue's reservation position is in pool segment s at offset o (o is
+at most SegWords; o = SegWords means that s is full and its continuation is
+still open):
+
+* When ``o + W <= SegWords`` the frame is placed in s at offset o. A frame that
+  ends exactly at the end of s leaves the continuation open, and the next
+  frame of the queue decides it.
+* Otherwise the first ``SegWords - o`` words (possibly none) are placed in s
+  and the remaining P words continue in the continuation of s, which this
+  frame decides. The continuation is a new pool segment when the pool is
+  enabled, a segment is free, and either the queue is above its threshold or P
+  exceeds the fixed free words. It is placed at word 0 of the lowest free
+  segment, and h grows by one. Otherwise the continuation is the return point
+  when P is at most the fixed free words: the P words are placed at offset
+  ``fixed count mod SegWords`` of the fixed segment, the fixed count grows by
+  P, and the queue is in its fixed segment again. Otherwise the frame is
+  dropped, and the continuation stays open.
+
+A dropped frame counts as pool_full when it would have taken a pool segment
+(the pool is enabled, the queue is above its threshold or the words do not
+fit in the fixed free words, and, in the fixed segment, the queue has fewer
+than two detour records) but no segment is free. Every other drop counts as
+be_full. A dropped frame changes no count, no record and no link.
+
+The fixed words released are counted at the release position. While the
+release position is in the fixed segment, the fixed words before it are
+released. While it is in a pool segment, the fixed words before the return
+count of the queue's oldest detour record are released. The fixed free words
+are SegWords minus (fixed count minus the fixed words released, modulo
+2 x SegWords). Rows already read in a pool segment are never reused, so the
+part of a frame that lands in the fixed segment is always checked against
+the fixed free words and never against the capacity C.
+
+Release of pool segments
+""""""""""""""""""""""""
+
+A pool segment is released when the release position of its queue has
+passed its last word and its continuation is set. When the continuation is
+the return point, the queue's oldest detour record is retired at the same
+time. A segment whose last word ends a frame, and whose continuation is
+still open, is held until a later frame sets the continuation, or until the
+idle-queue return below.
+
+When a best-effort queue's reservation position is in a pool segment and the
+queue becomes idle (release position equal to reservation position, no write
+outstanding, no best-effort frame in progress at its egress, and no
+reservation for the queue in the reservation pipeline), both positions move
+to the return point of its detour: the vpos stays, the next fixed word is at
+offset ``return count mod SegWords``, the detour record is retired and the
+segment is released. An idle queue therefore holds no pool segment.
+
+A released segment is free for decisions from the cycle after its release.
+At most one segment is granted a cycle, because the reservation pipeline
+decides one frame a cycle. Several segments can be released in one cycle.
+
+Clearing ``POOL_CFG.ENABLE`` stops new detours and new continuations into
+the pool. Frames already placed in the pool are read as usual, and a queue in
+a pool segment returns to its fixed segment at the next segment end. A
+change of ``POOL_CFG`` applies to reservations decided from the cycle after
+the write.
 
 Write path
 ^^^^^^^^^^
@@ -784,6 +892,10 @@ The counters are per ingress port unless marked egress.
        frame waiting behind its port's previous one
      - frame dropped
      - sched_full
+   * - best-effort frame that needs a pool segment at reservation while none
+       is free (see Placement)
+     - frame dropped
+     - pool_full
    * - best-effort queue without room at reservation
      - frame dropped
      - be_full
@@ -872,6 +984,11 @@ of read-only registers complete normally.
      - ones in bits [N-1:0]
      - [N-1:0] egress port enables. A cleared bit stops new frames of both
        classes from starting, and a frame in progress completes.
+   * - 0x0010
+     - POOL_CFG
+     - RW
+     - 0x0001_02CD
+     - [9:0] THRESHOLD in 1/1024 of capacity, [16] ENABLE
    * - 0x0100 + 4s
      - STREAM[s], s = 0 to 63
      - RW
@@ -941,8 +1058,7 @@ returns PSLVERR. A disabled stream may hold any length.
      -
 
 frame_in counts frames accepted by a reservation and frame_out counts frames
-sent with ``tlast``. pool_full reads 0 in this version, which has no pool
-segments. Counters are 32 bits wide and saturate. Any write to a
+sent with ``tlast``. Counters are 32 bits wide and saturate. Any write to a
 counter clears it. When a clear and an increment meet in one cycle the counter
 becomes 0 and that event is not counted.
 

@@ -6,6 +6,7 @@ rtl/mtm_reserve_arb.sv
 rtl/mtm_reserve_sched.sv
 rtl/mtm_reserve_be.sv
 rtl/mtm_reserve.sv
+rtl/mtm_pool.sv
 rtl/mtm_bankarray.sv
 rtl/mtm_egress_fifo.sv
 rtl/mtm_egress_out.sv

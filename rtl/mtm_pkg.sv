@@ -55,6 +55,15 @@ package mtm_pkg;
   localparam int unsigned AgeW = 10;
   localparam int unsigned ApbAddrW = 16;
 
+  // pool segments
+  localparam int unsigned NumPoolSegs = NumPoolBanks / FixedBanks;
+  localparam int unsigned PoolSegW = (NumPoolSegs > 1) ? $clog2(NumPoolSegs) : 1;
+  localparam int unsigned SegCountW = $clog2(NumPoolSegs + 1);
+  localparam int unsigned FixCountW = SegW + 1;
+  localparam int unsigned MaxDetours = 2;
+  localparam int unsigned ThresholdW = 10;
+  localparam int unsigned ThresholdReset = 717;
+
   // cut-through timing
   localparam int unsigned CtLatency = 11;
   localparam int unsigned CtStartAge = CtLatency - 2;
@@ -73,6 +82,11 @@ package mtm_pkg;
   typedef logic [AgeW-1:0] age_t;
   typedef logic [WordBits-1:0] word_t;
   typedef logic [WordBytes-1:0] keep_t;
+
+  typedef logic [PoolSegW-1:0] seg_t;
+  typedef logic [SegCountW-1:0] seg_count_t;
+  typedef logic [FixCountW-1:0] fix_count_t;
+  typedef logic [ThresholdW-1:0] threshold_t;
 
   typedef enum logic {
     ClassBestEffort = 1'b0,
@@ -166,6 +180,46 @@ package mtm_pkg;
     age_t    age;
   } head_status_t;
 
+  // words of one segment from vpos origin on; a pool run also keeps the fixed count to return to
+  typedef struct packed {
+    logic       pool;
+    seg_t       seg;
+    vpos_t      origin;
+    fix_count_t ret_count;
+  } run_t;
+
+  // detour of a best-effort queue, from its leave vpos to its return to the fixed segment
+  typedef struct packed {
+    logic       valid;
+    vpos_t      leave;
+    seg_t       first;
+    fix_count_t ret_count;
+  } detour_t;
+
+  // continuation after the last word of a pool segment
+  typedef struct packed {
+    logic set;
+    logic ret;
+    seg_t next;
+  } link_t;
+
+  typedef struct packed {
+    logic       enable;
+    threshold_t threshold;
+  } pool_cfg_t;
+
+  // egress to reserve and pool, per best-effort queue
+  typedef struct packed {
+    logic       seg_free;
+    seg_t       seg;
+    logic       retire;
+    fix_count_t fixed_release;
+  } be_read_evt_t;
+
+  typedef struct packed {
+    seg_count_t in_use;
+  } pool_status_t;
+
   // egress to gate
   typedef struct packed {
     logic valid;
@@ -243,6 +297,22 @@ package mtm_pkg;
 
   function automatic row_t fixed_row(vpos_t v);
     return row_t'(int'(v) >> FixedShift);
+  endfunction
+
+  // word placement in a run, fixed or pool
+  function automatic bank_cmd_t run_place(queue_t q, run_t run, vpos_t v);
+    vpos_t offset;
+    bank_cmd_t cmd;
+    offset = v - run.origin;
+    cmd.en = 1'b1;
+    if (run.pool) begin
+      cmd.bank = bank_t'(NumFixedBanks + ((int'(run.seg) << FixedShift) |
+                                          (int'(offset) & (FixedBanks - 1))));
+    end else begin
+      cmd.bank = fixed_bank(q, offset);
+    end
+    cmd.row = fixed_row(offset);
+    return cmd;
   endfunction
 
   // words reserved for a frame, header included

@@ -39,6 +39,8 @@ module mtm_top
   egr_evt_t [NumPorts-1:0] egr_evt;
   reg_req_t gate_req;
   reg_rsp_t [NumPorts-1:0] gate_rsp;
+  pool_cfg_t pool_cfg;
+  pool_status_t pool_status;
 
   // ingress to reserve
   sched_rsv_req_t [NumPorts-1:0] sched_rsv_req;
@@ -62,6 +64,25 @@ module mtm_top
   vpos_t [NumQueues-1:0] release_vpos;
   head_status_t [NumPorts-1:0] head_status;
 
+  // detours between reserve, pool and egress
+  detour_t [NumPorts-1:0][MaxDetours-1:0] be_detour;
+  link_t [NumPoolSegs-1:0] pool_link;
+  logic [NumPorts-1:0] be_idle;
+  logic [NumPorts-1:0] be_idle_return;
+  be_read_evt_t [NumPorts-1:0] be_read_evt;
+
+  // reserve to pool
+  logic pool_free_valid;
+  seg_t pool_free_seg;
+  logic pool_grant;
+  port_t pool_grant_port;
+  logic pool_link_set;
+  seg_t pool_link_seg;
+  link_t pool_link_value;
+  logic [NumPorts-1:0] pool_idle_free;
+  seg_t [NumPorts-1:0] pool_idle_seg;
+  seg_count_t [NumPorts-1:0] pool_held;
+
   // egress to gate
   gate_query_t [NumPorts-1:0] gate_query;
   gate_status_t [NumPorts-1:0] gate_status;
@@ -74,25 +95,29 @@ module mtm_top
   );
 
   mtm_regs u_regs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .psel_i      (psel_i),
-      .penable_i   (penable_i),
-      .pwrite_i    (pwrite_i),
-      .paddr_i     (paddr_i),
-      .pwdata_i    (pwdata_i),
-      .pstrb_i     (pstrb_i),
-      .pprot_i     (pprot_i),
-      .pready_o    (pready_o),
-      .prdata_o    (prdata_o),
-      .pslverr_o   (pslverr_o),
-      .stream_cfg_o(stream_cfg),
-      .ingress_en_o(ingress_en),
-      .egress_en_o (egress_en),
-      .ing_evt_i   (ing_evt),
-      .egr_evt_i   (egr_evt),
-      .gate_req_o  (gate_req),
-      .gate_rsp_i  (gate_rsp)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .pready_o     (pready_o),
+      .prdata_o     (prdata_o),
+      .pslverr_o    (pslverr_o),
+      .stream_cfg_o (stream_cfg),
+      .ingress_en_o (ingress_en),
+      .egress_en_o  (egress_en),
+      .ing_evt_i    (ing_evt),
+      .egr_evt_i    (egr_evt),
+      .gate_req_o   (gate_req),
+      .gate_rsp_i   (gate_rsp),
+      .pool_cfg_o   (pool_cfg),
+      .pool_status_i(pool_status),
+      .rsv_ptr_i    (rsv_ptr),
+      .release_i    (release_vpos)
   );
 
   // ingress ports
@@ -123,21 +148,54 @@ module mtm_top
   end
 
   mtm_reserve u_reserve (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .sched_rsv_req_i(sched_rsv_req),
-      .sched_rsv_rsp_o(sched_rsv_rsp),
-      .be_rsv_req_i   (be_rsv_req),
-      .be_rsv_ack_o   (be_rsv_ack),
-      .be_rsv_rsp_o   (be_rsv_rsp),
-      .wr_req_i       (wr_req),
-      .wr_gnt_o       (wr_gnt),
-      .wr_cmd_o       (wr_cmd),
-      .rd_busy_i      (rd_busy),
-      .frontier_o     (frontier),
-      .rsv_ptr_o      (rsv_ptr),
-      .head_status_o  (head_status),
-      .release_i      (release_vpos)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .sched_rsv_req_i  (sched_rsv_req),
+      .sched_rsv_rsp_o  (sched_rsv_rsp),
+      .be_rsv_req_i     (be_rsv_req),
+      .be_rsv_ack_o     (be_rsv_ack),
+      .be_rsv_rsp_o     (be_rsv_rsp),
+      .wr_req_i         (wr_req),
+      .wr_gnt_o         (wr_gnt),
+      .wr_cmd_o         (wr_cmd),
+      .rd_busy_i        (rd_busy),
+      .frontier_o       (frontier),
+      .rsv_ptr_o        (rsv_ptr),
+      .head_status_o    (head_status),
+      .release_i        (release_vpos),
+      .pool_cfg_i       (pool_cfg),
+      .be_read_evt_i    (be_read_evt),
+      .be_idle_i        (be_idle),
+      .be_detour_o      (be_detour),
+      .be_idle_return_o (be_idle_return),
+      .pool_free_valid_i(pool_free_valid),
+      .pool_free_seg_i  (pool_free_seg),
+      .pool_held_i      (pool_held),
+      .pool_grant_o     (pool_grant),
+      .pool_grant_port_o(pool_grant_port),
+      .pool_link_set_o  (pool_link_set),
+      .pool_link_seg_o  (pool_link_seg),
+      .pool_link_o      (pool_link_value),
+      .pool_idle_free_o (pool_idle_free),
+      .pool_idle_seg_o  (pool_idle_seg)
+  );
+
+  mtm_pool u_pool (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .free_valid_o(pool_free_valid),
+      .free_seg_o  (pool_free_seg),
+      .grant_i     (pool_grant),
+      .grant_port_i(pool_grant_port),
+      .link_set_i  (pool_link_set),
+      .link_seg_i  (pool_link_seg),
+      .link_i      (pool_link_value),
+      .read_evt_i  (be_read_evt),
+      .idle_free_i (pool_idle_free),
+      .idle_seg_i  (pool_idle_seg),
+      .link_o      (pool_link),
+      .held_o      (pool_held),
+      .status_o    (pool_status)
   );
 
   mtm_bankarray u_bankarray (
@@ -166,6 +224,11 @@ module mtm_top
         .be_rsv_ptr_i    (rsv_ptr[BeQueue]),
         .sched_rsv_ptr_i (rsv_ptr[SchedQueue]),
         .head_status_i   (head_status[p]),
+        .be_detour_i     (be_detour[p]),
+        .link_i          (pool_link),
+        .be_idle_return_i(be_idle_return[p]),
+        .be_idle_o       (be_idle[p]),
+        .be_read_evt_o   (be_read_evt[p]),
         .be_release_o    (release_vpos[BeQueue]),
         .sched_release_o (release_vpos[SchedQueue]),
         .rd_cmd_o        (rd_cmd[p]),
