@@ -989,11 +989,26 @@ of read-only registers complete normally.
      - RW
      - 0x0001_02CD
      - [9:0] THRESHOLD in 1/1024 of capacity, [16] ENABLE
+   * - 0x0014
+     - POOL_STATUS
+     - RO
+     - 0
+     - [5:0] IN_USE, pool segments held by all queues
+   * - 0x0018
+     - POOL_WATERMARK
+     - RW
+     - 0
+     - [5:0] IN_USE, highest number of pool segments in use
    * - 0x0100 + 4s
      - STREAM[s], s = 0 to 63
      - RW
      - 0
      - [10:0] maximum length in bytes, [31] enable
+   * - 0x0200 + 4q
+     - QUEUE_WATERMARK[q], q = 0 to 2N - 1
+     - RW
+     - 0
+     - [16:0] WORDS, highest occupancy of queue q in words
    * - 0x1000 + 0x80p + 4i
      - ingress counter i of port p
      - RW
@@ -1007,6 +1022,11 @@ of read-only registers complete normally.
 
 A STREAM write with the enable bit set and a maximum length outside 64 to 1522
 returns PSLVERR. A disabled stream may hold any length.
+
+A ``POOL_CFG`` write with any of bits [15:10] set, which would be a threshold
+above 1023, returns PSLVERR and changes nothing. A threshold of 0 is accepted
+and puts every best-effort queue that holds at least one word above its
+threshold.
 
 .. list-table:: Counter index
    :header-rows: 1
@@ -1062,6 +1082,26 @@ sent with ``tlast``. Counters are 32 bits wide and saturate. Any write to a
 counter clears it. When a clear and an increment meet in one cycle the counter
 becomes 0 and that event is not counted.
 
+Watermarks
+^^^^^^^^^^
+
+The occupancy of every queue (U, the reservation position minus the release
+position modulo the vpos width) and the number of pool segments in use are
+sampled in every cycle. ``QUEUE_WATERMARK[q]`` holds the highest occupancy of
+queue q, best-effort queue p at q = p and scheduled queue p at q = N + p.
+``POOL_WATERMARK`` holds the highest number of segments in use. A watermark
+is 0 after reset. ``POOL_STATUS`` shows the current number of segments in
+use.
+
+A value of cycle t is included in a watermark read whose setup phase is in
+cycle t + 2 or later, so a peak that lasts one cycle is caught. A
+``POOL_STATUS`` read returns the value of the cycle before its setup phase.
+
+Any write to a watermark restarts it. A write whose access phase completes in
+cycle W sets the watermark to the value of cycle W - 1 and discards the older
+maximum, and from then on the watermark is the highest value of cycles W - 1
+and later. The write data is ignored.
+
 Same-cycle outcomes
 -------------------
 
@@ -1080,6 +1120,9 @@ Same-cycle outcomes
      - taken one a cycle, round-robin, order free
    * - counter clear and increment
      - the counter becomes 0
+   * - watermark write and a watermark update
+     - the write wins, and the watermark restarts from the value of the cycle
+       before the write completes
    * - STREAM, ``INGRESS_EN`` or ``EGRESS_EN`` write and a first beat
      - the first beat uses the value before the write
    * - best-effort and scheduled acceptance on one port

@@ -18,6 +18,26 @@
 #define MTM_INGRESS_EN            0x0008u
 #define MTM_EGRESS_EN             0x000Cu
 
+/* pool of shared segments */
+#define MTM_POOL_CFG              0x0010u
+#define MTM_POOL_CFG_RESET        0x000102CDu
+#define MTM_POOL_CFG_THRESHOLD_MASK 0x000003FFu
+#define MTM_POOL_CFG_THRESHOLD_SHIFT 0u
+#define MTM_POOL_CFG_ENABLE       0x00010000u
+#define MTM_POOL_STATUS           0x0014u
+#define MTM_POOL_STATUS_IN_USE_MASK 0x0000003Fu
+#define MTM_POOL_STATUS_IN_USE_SHIFT 0u
+
+/* watermarks, any write restarts */
+#define MTM_POOL_WATERMARK        0x0018u
+#define MTM_POOL_WATERMARK_IN_USE_MASK 0x0000003Fu
+#define MTM_POOL_WATERMARK_IN_USE_SHIFT 0u
+#define MTM_QUEUE_WATERMARK(q)    (0x0200u + 4u * (uint32_t)(q))
+#define MTM_QUEUE_WATERMARK_WORDS_MASK 0x0001FFFFu
+#define MTM_QUEUE_WATERMARK_WORDS_SHIFT 0u
+#define MTM_QUEUE_BE(p)           ((uint32_t)(p))
+#define MTM_QUEUE_SCHED(n, p)     ((uint32_t)(n) + (uint32_t)(p))
+
 /* stream table */
 #define MTM_STREAM(s)             (0x0100u + 4u * (uint32_t)(s))
 #define MTM_STREAM_COUNT          64u

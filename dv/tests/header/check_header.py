@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Compare the register addresses of sw/mtm_regs.h with the tables of doc/interface.rst."""
+"""Compare the register addresses, named fields and reset values of sw/mtm_regs.h with the tables
+of doc/interface.rst."""
 import re
 import subprocess
 import sys
@@ -14,7 +15,11 @@ LOCAL = {
     "BUILD": "MTM_BUILD",
     "INGRESS_EN": "MTM_INGRESS_EN",
     "EGRESS_EN": "MTM_EGRESS_EN",
+    "POOL_CFG": "MTM_POOL_CFG",
+    "POOL_STATUS": "MTM_POOL_STATUS",
+    "POOL_WATERMARK": "MTM_POOL_WATERMARK",
     "STREAM[s], s = 0 to 63": "MTM_STREAM(0)",
+    "QUEUE_WATERMARK[q], q = 0 to 2N - 1": "MTM_QUEUE_WATERMARK(0)",
     "ingress counter i of port p": "MTM_ING_COUNTER(0, 0)",
     "egress counter i of port p": "MTM_EGR_COUNTER(0, 0)",
 }
@@ -34,23 +39,33 @@ GATE = {
 }
 GATE_BASE = 0x8000
 
+# reset values that the header names differently from MTM_<register>_RESET
+RESET_NAMES = {"ID": "MTM_ID_VALUE"}
+
+# a field written [h:l] NAME or [b] NAME in the local table
+FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([A-Z][A-Z0-9_]*)\b")
+
 
 def table_rows(text, first_header):
-    """Yield (address, name) from list tables whose first column header is given."""
+    """Yield the cells of every row of the list tables whose first column header is given."""
     for block in re.split(r"\n\.\. list-table::", text)[1:]:
         rows = re.split(r"\n   \* - ", block)
         if len(rows) < 2 or not rows[1].startswith(first_header):
             continue
         for row in rows[2:]:
-            cells = [c.strip() for c in re.split(r"\n     - ", row)]
+            cells = [" ".join(c.split()) for c in re.split(r"\n     - ", row)]
             if len(cells) >= 2:
-                yield cells[0].split()[0], " ".join(cells[1].split())
+                cells[0] = cells[0].split()[0]
+                yield cells
 
 
 def header_values(exprs):
+    """Evaluate header expressions, None for an expression whose macro is not defined."""
     source = '#include <stdio.h>\n#include "mtm_regs.h"\nint main(void) {\n'
     for expr in exprs:
-        source += f'  printf("%u\\n", (unsigned)({expr}));\n'
+        macro = expr.split("(")[0]
+        source += f'#ifdef {macro}\n  printf("%u\\n", (unsigned)({expr}));\n'
+        source += f'#else\n  printf("-\\n");\n#endif\n'
     source += "  return 0;\n}\n"
     with tempfile.TemporaryDirectory() as tmp:
         src = Path(tmp) / "values.c"
@@ -59,16 +74,36 @@ def header_values(exprs):
         subprocess.run(["cc", "-Wall", "-Werror", "-I", str(ROOT / "sw"), "-o", str(exe), str(src)],
                        check=True)
         out = subprocess.run([str(exe)], check=True, capture_output=True, text=True).stdout
-    return [int(v) for v in out.split()]
+    return [None if v == "-" else int(v) for v in out.split()]
+
+
+def local_checks(rows):
+    """Yield (what, header expression, value) for the named fields and reset values."""
+    for cells in rows:
+        base = cells[1].split("[")[0]
+        if not re.fullmatch(r"[A-Z][A-Z0-9_]*", base) or len(cells) < 5:
+            continue
+        reset = cells[3].replace("_", "")
+        if re.fullmatch(r"0x[0-9A-Fa-f]+", reset) and int(reset, 16) != 0:
+            name = RESET_NAMES.get(base, f"MTM_{base}_RESET")
+            yield f"{base} reset", name, int(reset, 16)
+        for high, low, field in FIELD.findall(cells[4]):
+            if low == "":
+                yield f"{base}.{field}", f"MTM_{base}_{field}", 1 << int(high)
+            else:
+                mask = ((1 << (int(high) + 1)) - 1) & ~((1 << int(low)) - 1)
+                yield f"{base}.{field} mask", f"MTM_{base}_{field}_MASK", mask
+                yield f"{base}.{field} shift", f"MTM_{base}_{field}_SHIFT", int(low)
 
 
 def main():
     text = (ROOT / "doc" / "interface.rst").read_text()
     spec = {}
-    for address, name in table_rows(text, "Address"):
-        spec[("local", name)] = int(address, 16)
-    for offset, name in table_rows(text, "Offset"):
-        spec[("gate", name)] = GATE_BASE + int(offset, 16)
+    local_rows = list(table_rows(text, "Address"))
+    for cells in local_rows:
+        spec[("local", cells[1])] = int(cells[0], 16)
+    for cells in table_rows(text, "Offset"):
+        spec[("gate", cells[1])] = GATE_BASE + int(cells[0], 16)
     wanted = [("local", n, e) for n, e in LOCAL.items()] + [("gate", n, e) for n, e in GATE.items()]
     errors = 0
     missing = [(k, n) for k, n, _ in wanted if (k, n) not in spec]
@@ -79,12 +114,24 @@ def main():
     for kind, name in sorted(extra):
         print(f"register {name} of the specification has no header check")
         errors += 1
-    values = header_values([e for _, _, e in wanted])
+    fields = list(local_checks(local_rows))
+    values = header_values([e for _, _, e in wanted] + [e for _, e, _ in fields])
     for (kind, name, expr), value in zip(wanted, values):
-        if (kind, name) in spec and spec[(kind, name)] != value:
+        if value is None:
+            print(f"{name}: {expr} is not defined in the header")
+            errors += 1
+        elif (kind, name) in spec and spec[(kind, name)] != value:
             print(f"{name}: specification 0x{spec[(kind, name)]:04X}, header {expr} = 0x{value:04X}")
             errors += 1
-    print(f"{len(wanted)} registers compared, {errors} mismatches")
+    for (what, expr, expected), value in zip(fields, values[len(wanted):]):
+        if value is None:
+            print(f"{what}: {expr} is not defined in the header")
+            errors += 1
+        elif value != expected:
+            print(f"{what}: specification 0x{expected:08X}, header {expr} = 0x{value:08X}")
+            errors += 1
+    print(f"{len(wanted)} registers and {len(fields)} field and reset values compared, "
+          f"{errors} mismatches")
     print("PASS" if errors == 0 else "FAIL")
     return 1 if errors else 0
 
