@@ -8,6 +8,8 @@ rtl/mtm_reserve_be.sv
 rtl/mtm_reserve.sv
 rtl/mtm_pool.sv
 rtl/mtm_bankarray.sv
+rtl/mtm_egress_pkg.sv
 rtl/mtm_egress_fifo.sv
 rtl/mtm_egress_out.sv
+rtl/mtm_egress_reader.sv
 rtl/mtm_egress.sv

@@ -1,0 +1,484 @@
+`include "mtm_assert.svh"
+
+module mtm_egress_reader
+  import mtm_pkg::*;
+  import mtm_egress_pkg::*;
+#(
+    parameter  int unsigned Port       = 0,
+    parameter  int unsigned FifoDepth  = 8,
+    localparam int unsigned FifoCountW = $clog2(FifoDepth + 1)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  vpos_t                         be_frontier_i,
+    input  vpos_t                         sched_frontier_i,
+    input  vpos_t                         be_rsv_ptr_i,
+    input  vpos_t                         sched_rsv_ptr_i,
+    input  head_status_t                  head_status_i,
+    input  logic                          sched_open_i,
+    input  logic         [FifoCountW-1:0] fifo_count_i,
+    input  logic                          flush_i,
+    input  logic                          drop_i,
+    input  logic                          start_i,
+    input  logic                          refuse_i,
+    input  logic                          pass_i,
+    input  logic                          pop_i,
+    output vpos_t                         be_release_o,
+    output vpos_t                         sched_release_o,
+    output bank_cmd_t                     rd_cmd_o,
+    input  word_t                         rd_data_i,
+    output logic                          word_valid_o,
+    output logic                          skip_o,
+    output frame_desc_t                   head_o,
+    output logic         [           1:0] desc_count_o,
+    output logic                          be_reading_o,
+    output logic                          be_complete_o,
+    output logic                          sched_queued_o,
+    output vpos_t                         frame_base_o,
+    output rsv_t                          frame_issued_o
+);
+
+  localparam int unsigned ReadLatency = 3;
+  localparam int unsigned DescDepth = 2;
+
+  typedef enum logic [1:0] {
+    RdIdle,
+    RdHeader,
+    RdReread,
+    RdData
+  } rd_state_e;
+
+  typedef struct packed {
+    logic valid;
+    logic header;
+  } rd_tag_t;
+
+  // queue view
+  vpos_t [1:0] frontier;
+
+  assign frontier[ClassBestEffort] = be_frontier_i;
+  assign frontier[ClassScheduled]  = sched_frontier_i;
+
+  // reader state
+  rd_state_e rd_state_q, rd_state_d;
+  class_e rd_cls_q, rd_cls_d;
+  vpos_t rd_base_q, rd_base_d;
+  vpos_t rd_next_q, rd_next_d;
+  rsv_t rd_issued_q, rd_issued_d;
+  rsv_t rd_rsv_q, rd_rsv_d;
+  rsv_t rd_words_q, rd_words_d;
+  logic rd_known_q, rd_known_d;
+  vpos_t [1:0] read_ptr_q, read_ptr_d;
+  vpos_t [1:0] release_q, release_d;
+  rd_tag_t [ReadLatency-1:0] tag_q;
+  rd_tag_t tag_d;
+  bank_cmd_t rd_cmd_q, rd_cmd_d;
+
+  // descriptor queue
+  frame_desc_t [DescDepth-1:0] desc_q, desc_d;
+  logic desc_wr_q, desc_wr_d;
+  logic desc_rd_q, desc_rd_d;
+  logic [1:0] desc_count_q, desc_count_d;
+
+  // reader to descriptor queue
+  logic desc_push;
+  frame_desc_t desc_push_val;
+  logic tail_update;
+  logic tail_skip;
+  logic tail_errored;
+  rsv_t tail_words;
+  len_t tail_len;
+  logic reader_skip_evt;
+  logic tail_start_now;
+
+  // returned words
+  header_t rd_hdr;
+  logic final_errored;
+  len_t final_len;
+  logic closed_errored;
+  len_t closed_len;
+  logic hdr_back;
+  logic data_back;
+  logic [1:0] inflight;
+  logic fifo_room;
+  logic head_match;
+  logic sched_avail;
+  logic be_avail;
+  logic desc_room;
+  logic desc_settled;
+  logic desc_tail;
+  vpos_t flush_ptr;
+
+  assign rd_hdr = header_t'(rd_data_i);
+  assign final_errored = head_status_i.final_hdr.errored;
+  assign final_len = head_status_i.final_hdr.len_bytes;
+  assign closed_errored = rd_hdr.open ? final_errored : rd_hdr.errored;
+  assign closed_len = rd_hdr.open ? final_len : rd_hdr.len_bytes;
+  assign hdr_back = tag_q[ReadLatency-1].valid && tag_q[ReadLatency-1].header;
+  assign data_back = tag_q[ReadLatency-1].valid && !tag_q[ReadLatency-1].header;
+
+  always_comb begin
+    inflight = '0;
+    for (int unsigned i = 0; i < ReadLatency; i++) begin
+      inflight += {1'b0, tag_q[i].valid && !tag_q[i].header};
+    end
+  end
+
+  assign fifo_room = (FifoCountW'(fifo_count_i) + FifoCountW'(inflight)) < FifoCountW'(FifoDepth);
+  assign head_match = head_status_i.valid && (head_status_i.base == rd_base_q) &&
+      (rd_cls_q == ClassScheduled) && (rd_state_q != RdIdle);
+  assign sched_avail = vpos_ahead(sched_frontier_i, read_ptr_q[ClassScheduled]);
+  assign be_avail = vpos_ahead(be_frontier_i, read_ptr_q[ClassBestEffort]);
+  assign desc_room = (desc_count_q < 2'(DescDepth));
+  assign desc_tail = desc_wr_q - 1'b1;
+  assign tail_start_now = start_i && (desc_count_q == 2'd1);
+  assign flush_ptr = drop_i ? rd_base_q + VposW'(rd_rsv_q) : rd_base_q;
+
+  // A new frame is read only behind frames that have started, so that a put-back only ever
+  // concerns the last descriptor and the fifo holds nothing but its words.
+  assign desc_settled = (desc_count_q == '0) || desc_q[desc_tail].started || desc_q[desc_tail].skip;
+
+  // reader
+  logic   hdr_issue;
+  logic   data_issue;
+  logic   skip_now;
+  logic   read_frame;
+  logic   read_limit_ok;
+  logic   reader_free;
+  vpos_t  issue_vpos;
+  class_e issue_cls;
+
+  assign reader_free = flush_i || ((rd_state_q == RdIdle) && desc_room && desc_settled);
+
+  always_comb begin
+    rd_state_d = rd_state_q;
+    rd_cls_d = rd_cls_q;
+    rd_base_d = rd_base_q;
+    rd_next_d = rd_next_q;
+    rd_issued_d = rd_issued_q;
+    rd_rsv_d = rd_rsv_q;
+    rd_words_d = rd_words_q;
+    rd_known_d = rd_known_q;
+    read_ptr_d = read_ptr_q;
+    hdr_issue = 1'b0;
+    data_issue = 1'b0;
+    skip_now = 1'b0;
+    issue_vpos = rd_base_q;
+    issue_cls = rd_cls_q;
+    desc_push = 1'b0;
+    desc_push_val = '0;
+    tail_update = 1'b0;
+    tail_skip = 1'b0;
+    tail_errored = 1'b0;
+    tail_words = '0;
+    tail_len = '0;
+    reader_skip_evt = 1'b0;
+    read_frame = 1'b0;
+    read_limit_ok = 1'b0;
+    release_d = release_q;
+
+    unique case (rd_state_q)
+      RdIdle: ;
+
+      RdReread: begin
+        hdr_issue  = 1'b1;
+        rd_state_d = RdHeader;
+      end
+
+      // header parse
+      RdHeader: begin
+        if (hdr_back) begin
+          rd_rsv_d = rd_hdr.rsv_words;
+          if (rd_cls_q == ClassBestEffort) begin
+            rd_known_d = 1'b1;
+            rd_words_d = data_words(rd_hdr.len_bytes);
+            desc_push = 1'b1;
+            desc_push_val = '{
+                cls: ClassBestEffort,
+                known: 1'b1,
+                skip: 1'b0,
+                started: 1'b0,
+                refused: 1'b0,
+                passed: 1'b0,
+                errored: 1'b0,
+                words: data_words(rd_hdr.len_bytes),
+                len_bytes: rd_hdr.len_bytes,
+                itime: rd_hdr.itime,
+                age: AgeMax
+            };
+            rd_state_d = RdData;
+          end else if (!rd_hdr.open || (head_match && head_status_i.done)) begin
+            rd_known_d = 1'b1;
+            rd_words_d = data_words(closed_len);
+            desc_push = 1'b1;
+            desc_push_val = '{
+                cls: ClassScheduled,
+                known: 1'b1,
+                skip: 1'b0,
+                started: 1'b0,
+                refused: 1'b0,
+                passed: 1'b0,
+                errored: closed_errored,
+                words: data_words(closed_len),
+                len_bytes: closed_len,
+                itime: rd_hdr.itime,
+                age: head_match ? age_inc(head_status_i.age) : AgeMax
+            };
+            if (closed_errored || (closed_len == '0)) begin
+              skip_now = 1'b1;
+              desc_push_val.skip = 1'b1;
+              desc_push_val.words = rd_issued_q;
+              reader_skip_evt = 1'b1;
+            end else begin
+              rd_state_d = RdData;
+            end
+          end else if (head_match) begin
+            desc_push = 1'b1;
+            desc_push_val = '{
+                cls: ClassScheduled,
+                known: 1'b0,
+                skip: 1'b0,
+                started: 1'b0,
+                refused: 1'b0,
+                passed: 1'b0,
+                errored: 1'b0,
+                words: rd_hdr.rsv_words - 1'b1,
+                len_bytes: bound_bytes(rd_hdr.rsv_words),
+                itime: rd_hdr.itime,
+                age: age_inc(head_status_i.age)
+            };
+            rd_state_d = RdData;
+          end else begin
+            // The rewrite landed while the open header was in flight, so fetch it again.
+            rd_state_d = RdReread;
+          end
+        end
+      end
+
+      // final status of a cut-through frame
+      RdData: begin
+        if (!rd_known_q && head_match && head_status_i.done) begin
+          rd_known_d = 1'b1;
+          rd_words_d = data_words(final_len);
+          tail_update = 1'b1;
+          tail_errored = final_errored;
+          tail_words = data_words(final_len);
+          tail_len = final_len;
+          if ((final_errored || (final_len == '0)) && !tail_start_now &&
+              !desc_q[desc_tail].started) begin
+            skip_now = 1'b1;
+            tail_skip = 1'b1;
+            tail_words = rd_issued_q;
+            reader_skip_evt = 1'b1;
+          end
+        end
+      end
+
+      default: begin
+        rd_state_d = RdIdle;
+      end
+    endcase
+
+    // data reads, speculative behind the head writer before the header is back
+    read_frame = (rd_state_d == RdData) || ((rd_state_d == RdHeader) && (rd_state_q == RdHeader) &&
+                                            (rd_cls_q == ClassScheduled));
+    if (rd_known_d) begin
+      read_limit_ok = rd_issued_q < rd_words_d;
+    end else begin
+      read_limit_ok = head_match && ((rd_rsv_d == '0) || (rd_issued_q < rd_rsv_d - 1'b1));
+    end
+    if (!flush_i && !skip_now && read_frame && read_limit_ok && fifo_room && vpos_ahead(
+            frontier[rd_cls_q], rd_next_q
+        )) begin
+      data_issue  = 1'b1;
+      issue_vpos  = rd_next_q;
+      rd_next_d   = rd_next_q + 1'b1;
+      rd_issued_d = rd_issued_q + 1'b1;
+    end
+
+    // frame boundary
+    if (skip_now || ((rd_state_d == RdData) && rd_known_d && (rd_issued_d == rd_words_d))) begin
+      read_ptr_d[rd_cls_q] = rd_base_q + VposW'(rd_rsv_d);
+      rd_state_d = RdIdle;
+    end
+
+    // put back or drop the head frame
+    if (flush_i) begin
+      desc_push = 1'b0;
+      tail_update = 1'b0;
+      reader_skip_evt = 1'b0;
+      read_ptr_d[rd_cls_q] = flush_ptr;
+      rd_state_d = RdIdle;
+    end
+
+    // next frame, scheduled first while its gate is open
+    if (reader_free) begin
+      if (sched_avail && sched_open_i) begin
+        hdr_issue = 1'b1;
+        issue_cls = ClassScheduled;
+      end else if (be_avail && !flush_i) begin
+        hdr_issue = 1'b1;
+        issue_cls = ClassBestEffort;
+      end
+      if (hdr_issue) begin
+        issue_vpos = read_ptr_q[issue_cls];
+        rd_cls_d = issue_cls;
+        rd_base_d = issue_vpos;
+        rd_next_d = issue_vpos + 1'b1;
+        rd_issued_d = '0;
+        rd_rsv_d = '0;
+        rd_known_d = 1'b0;
+        rd_state_d = RdHeader;
+      end
+    end
+
+    // release holds the header of every frame that has not started
+    for (int unsigned c = 0; c < 2; c++) begin
+      if (((rd_state_q != RdIdle) || !desc_settled) && (rd_cls_q == class_e'(c))) begin
+        release_d[c] = rd_base_q;
+      end else if (vpos_not_behind(frontier[c], read_ptr_q[c])) begin
+        release_d[c] = read_ptr_q[c];
+      end else begin
+        release_d[c] = release_q[c];
+      end
+    end
+  end
+
+  // read command
+  always_comb begin
+    rd_cmd_d = '0;
+    if (hdr_issue || data_issue) begin
+      rd_cmd_d.en   = 1'b1;
+      rd_cmd_d.bank = fixed_bank(queue_of(issue_cls, port_t'(Port)), issue_vpos);
+      rd_cmd_d.row  = fixed_row(issue_vpos);
+    end
+    tag_d = '{valid: hdr_issue || data_issue, header: hdr_issue};
+  end
+
+  // descriptor queue
+  always_comb begin
+    desc_d = desc_q;
+    desc_wr_d = desc_wr_q;
+    desc_rd_d = desc_rd_q;
+    desc_count_d = desc_count_q;
+
+    for (int unsigned i = 0; i < DescDepth; i++) begin
+      desc_d[i].age = age_inc(desc_q[i].age);
+    end
+    if (refuse_i) begin
+      desc_d[desc_rd_q].refused = 1'b1;
+    end
+    if (pass_i) begin
+      desc_d[desc_rd_q].passed = 1'b1;
+    end
+    if (start_i) begin
+      desc_d[desc_rd_q].started = 1'b1;
+    end
+    if (tail_update) begin
+      desc_d[desc_tail].known = 1'b1;
+      desc_d[desc_tail].words = tail_words;
+      desc_d[desc_tail].len_bytes = tail_len;
+      desc_d[desc_tail].errored = tail_errored;
+      desc_d[desc_tail].skip = tail_skip;
+    end
+    if (desc_push) begin
+      desc_d[desc_wr_q] = desc_push_val;
+      desc_wr_d = desc_wr_q + 1'b1;
+    end
+    if (pop_i) begin
+      desc_rd_d = desc_rd_q + 1'b1;
+    end
+    desc_count_d = desc_count_q + 2'(desc_push) - 2'(pop_i);
+    if (flush_i) begin
+      desc_rd_d = desc_wr_q;
+      desc_count_d = '0;
+    end
+  end
+
+  // registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_state_q <= RdIdle;
+      rd_cls_q <= ClassBestEffort;
+      rd_base_q <= '0;
+      rd_next_q <= '0;
+      rd_issued_q <= '0;
+      rd_rsv_q <= '0;
+      rd_words_q <= '0;
+      rd_known_q <= 1'b0;
+      read_ptr_q <= '0;
+      release_q <= '0;
+      tag_q <= '0;
+      rd_cmd_q <= '0;
+      desc_q <= '0;
+      desc_wr_q <= 1'b0;
+      desc_rd_q <= 1'b0;
+      desc_count_q <= '0;
+    end else begin
+      rd_state_q <= rd_state_d;
+      rd_cls_q <= rd_cls_d;
+      rd_base_q <= rd_base_d;
+      rd_next_q <= rd_next_d;
+      rd_issued_q <= rd_issued_d;
+      rd_rsv_q <= rd_rsv_d;
+      rd_words_q <= rd_words_d;
+      rd_known_q <= rd_known_d;
+      read_ptr_q <= read_ptr_d;
+      release_q <= release_d;
+      if (flush_i) begin
+        tag_q <= {{(ReadLatency - 1) {rd_tag_t'('0)}}, tag_d};
+      end else begin
+        tag_q <= {tag_q[ReadLatency-2:0], tag_d};
+      end
+      rd_cmd_q <= rd_cmd_d;
+      desc_q <= desc_d;
+      desc_wr_q <= desc_wr_d;
+      desc_rd_q <= desc_rd_d;
+      desc_count_q <= desc_count_d;
+    end
+  end
+
+  // outputs
+  always_comb begin
+    vpos_t filled;
+    filled = be_frontier_i - rd_base_q;
+    be_complete_o = !filled[VposW-1] && (filled >= VposW'(rd_rsv_q));
+  end
+
+  assign rd_cmd_o = rd_cmd_q;
+  assign be_release_o = release_q[ClassBestEffort];
+  assign sched_release_o = release_q[ClassScheduled];
+  assign word_valid_o = data_back;
+  assign skip_o = reader_skip_evt;
+  assign head_o = desc_q[desc_rd_q];
+  assign desc_count_o = desc_count_q;
+  assign be_reading_o = (rd_state_q != RdIdle) && (rd_cls_q == ClassBestEffort);
+  assign sched_queued_o = vpos_ahead(sched_rsv_ptr_i, read_ptr_q[ClassScheduled]);
+  assign frame_base_o = rd_base_q;
+  assign frame_issued_o = rd_issued_q;
+
+  // reads stay behind the frontier
+  `MTM_ASSERT(a_read_behind_frontier, hdr_issue || data_issue |-> vpos_ahead(frontier[issue_cls],
+                                                                             issue_vpos))
+  `MTM_ASSERT(a_one_read, !(hdr_issue && data_issue))
+  `MTM_ASSERT(a_sched_read_open, hdr_issue && (issue_cls == ClassScheduled) |-> sched_open_i)
+  `MTM_ASSERT_KNOWN(a_header_known, hdr_back ? rd_data_i : '0)
+  `MTM_ASSERT(a_unicast_header, hdr_back |-> !rd_hdr.mcref)
+
+  // fifo and descriptor bounds
+  `MTM_ASSERT(a_fifo_reserved,
+              FifoCountW'(fifo_count_i) + FifoCountW'(inflight) <= FifoCountW'(FifoDepth))
+  `MTM_ASSERT(a_desc_no_overflow, desc_push |-> desc_count_q < 2'(DescDepth))
+  `MTM_ASSERT(a_desc_no_underflow, pop_i |-> desc_count_q != '0)
+
+  // put-back and release
+  `MTM_ASSERT(
+      a_flush_one_frame,
+      flush_i && (desc_count_q != '0) |-> (desc_count_q == 2'd1) && !head_o.started && !head_o.skip && (head_o.cls == rd_cls_q))
+  `MTM_ASSERT(a_be_release_frontier, vpos_not_behind(be_frontier_i, be_release_o))
+  `MTM_ASSERT(a_sched_release_frontier, vpos_not_behind(sched_frontier_i, sched_release_o))
+  `MTM_ASSERT(a_be_release_rsv, vpos_not_behind(be_rsv_ptr_i, be_release_o))
+  `MTM_ASSERT(a_sched_release_rsv, vpos_not_behind(sched_rsv_ptr_i, sched_release_o))
+  `MTM_ASSERT(a_final_not_short, tail_update && !tail_skip |-> rd_issued_q <= tail_words)
+
+endmodule
