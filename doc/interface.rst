@@ -602,24 +602,35 @@ that cycle. A frame occupies the wire for W(L) = 8 x (8 + L + 12) ns,
 preamble and interframe gap included. The longest frame (1522 bytes) occupies
 it for 12,336 ns.
 
-The wire model keeps F, the time at which the wire becomes free. F is 0 after
-reset and changes only in cycles y with a valid gate time:
+The wire model keeps two counts of the busy wire, F in gate time and R in time
+of the block clock. F is the gate time at which the wire becomes free. F is 0
+after reset and changes only in cycles y with a valid gate time:
 
 * in a cycle whose gate time comes from a step and whose previous cycle had a
   valid gate time, F becomes Tg(y) + max(0, F - Tg(y - 1)), plus W(L) when
   ``tx_start_i`` is valid,
 * otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L).
 
-Frames of both classes count, and so do frames started while gating is
-disabled. For a query in cycle c, with t = Tg(c + 2) and F taken at the start of
-cycle c - 1 (frames started up to cycle c - 2), ``be_fits`` in cycle c + 1 is 1
-if and only if all of these hold:
+R(y) is the wire time left at the start of cycle y, a multiple of 1/8 ns. R is
+0 after reset, and in every cycle y, R(y + 1) = max(0, R(y) + W(L) - 15.625 ns),
+with W(L) counted when ``tx_start_i`` is valid. R does not depend on the time
+input, so a step leaves it unchanged.
+
+Frames of both classes count in both, and so do frames started while gating is
+disabled. For a query in cycle c, with t = Tg(c + 2), and F and R taken at the
+start of cycle c - 1 (frames started up to cycle c - 2), ``be_fits`` in cycle
+c + 1 is 1 if and only if all of these hold:
 
 * ``query_i.valid`` is 1,
 * gating is disabled, or else all of the following,
 * the best-effort gate is open at t,
 * no step reaches the gate in cycles c - 1 to c + 2,
-* max(t, F) + W(L) <= X, where X is the next close after t (below).
+* max(t, F, Tg(c - 2) + 17 + floor(R(c - 1) x 4097 / 4096)) + G(L) <= X, in
+  ns, where X is the next close after t (below) and G(L) the guarded wire time.
+
+The guarded wire time is G(L) = V + floor(V / 4096) with V = W(L) + 24 ns, that
+is G(L) = 8 x (L + 23) + floor((L + 23) / 512) ns. The longest frame has
+G(1522) = 12,363 ns. Frames on the wire gives the reasons for each term.
 
 The next close X is the start of the first entry with a closed best-effort gate
 after the entry in force at t, walking the active list cyclically. A close that
@@ -636,12 +647,13 @@ cycle in which a cancel takes effect (no upper limit without a cancel):
   65,535 ns rule measured from the end of its entry 0.
 
 ``be_never_fits`` in cycle c + 1 is 1 when the query is valid, gating is
-enabled, a list is active at t and W(L) + 18 ns exceeds that list's longest
+enabled, a list is active at t and G(L) + 18 ns exceeds that list's longest
 best-effort window. The 18 ns margin is the largest ordinary advance of one
 cycle (17.25 ns) rounded up to whole nanoseconds. The first cycle whose gate
 time is in the longest window has a gate time at most 17 ns past the window's
 start, so a frame with ``be_never_fits`` at 0 fits in that cycle when the wire
-is free, no step is near and no waiting list is counted. The egress therefore
+is free (F at most t and R(c - 1) = 0), no step is near and no waiting list is
+counted. The egress therefore
 never waits forever for a frame that is not dropped. When ``be_fits`` and
 ``be_never_fits`` are both 1, the egress drops the frame.
 
@@ -658,6 +670,45 @@ the handover.
 
 Frames on the wire
 ^^^^^^^^^^^^^^^^^^
+
+The egress MAC sends every frame at line rate in time of the block clock. A
+frame whose first beat is taken in cycle y occupies the wire for W(L) of block
+time (W(L) / 15.625 ns cycles), from the start of cycle y or from the end of the
+frame before it, whichever is later. Its end in gate time follows the time input
+actually applied over those cycles, fraction included. A time input that runs
+fast against the block clock therefore makes a frame end later in gate time
+than W(L) says, and every frame chained behind it as well.
+
+The guard band covers every rate of the time input up to 244 ppm (2\ :sup:`-12`)
+fast. In 1/256 ns, the advance must be at most 4001 in every cycle and add up to
+at most n x (4000 + 125/128) + 1 over any n cycles without a step, which is
+4000.98 a cycle on average (4001 in 125 cycles of every 128, for example).
+Slower rates are covered down to the smallest ordinary advance (3584), because
+a slow time input only makes frames end earlier in gate time. Two 100 ppm clocks
+(+-200 ppm, an average advance of 3999.2 to 4000.8) lie inside this range. In
+the range, a best-effort frame started in cycle c + 2 on a fit ends in gate time
+at least 6 ns before X. This assumes that no frame starts in cycles c - 1 to
+c + 1, and that the MAC takes the first beat in cycle c + 2 or within one cycle
+after the frame before it has left the wire.
+
+The terms of the judgement give that bound:
+
+* R counts the frames still on the wire exactly, however long the chain, and
+  the factor 4097/4096 converts it to gate time at the fastest rate,
+* the 17 ns carry R from the start of cycle c - 1 back to the gate time of cycle
+  c - 2, one advance of at most 15.63 ns and the fraction of the time input,
+* G(L) adds to W(L) its share of 2\ :sup:`-12` and 24 ns for the fraction of the
+  time input (1 ns), the cycle in which the MAC may take the first beat after
+  the wire has become free (15.63 ns), rounding and 6 ns to spare,
+* F keeps the nominal count in gate time, so no frame is admitted that the
+  nominal count alone would refuse.
+
+Beyond the range the same rule applies, and a frame can end after X by up to
+the rate in excess of 2\ :sup:`-12` times R + W(L), less the 6 ns to spare. At
++0.1% (an advance of 4004), a 1522-byte frame on an idle wire still ends about
+14 ns before X, but a frame chained behind another one of that length can end
+after it. Steps are not rate. An advance outside 3584 to 4416 is a step (see
+Gate time), which the margin does not cover.
 
 A frame is judged once, in the timeline in force at its start. A frame that is
 on the wire when a step reaches the gate, or when ENABLE changes from 0 to 1,
@@ -677,11 +728,12 @@ is answered after 3 cycles. The response never waits for steps.
 
 Let r be the cycle of the response and M the largest time input of cycles
 r - 66 to r - 2. The commit is refused with BASE_PAST unless
-B >= M + 25,000 ns. The figure is two wire times of the longest frame
-(2 x 12,336 ns = 24,672 ns) rounded up. A query answered up to cycle r + 1 does
-not count the waiting list. It judges a frame that starts by gate time M and
-follows at most one frame still on the wire, so the frame ends before
-M + 24,672 ns and leaves the wire before the handover. M also bounds every time
+B >= M + 25,000 ns. The figure covers two guarded wire times of the longest
+frame (2 x 12,363 ns = 24,726 ns), so it holds within the rate range of Frames
+on the wire as well. A query answered up to cycle r + 1 does not count the
+waiting list. It judges a frame that starts by gate time M and follows at most
+one frame still on the wire, so the frame ends before M + 24,726 ns and leaves
+the wire before the handover. M also bounds every time
 input that a step still on its way to the gate can carry. Such a step is
 resolved without the waiting list and lands before H, where the executor meets
 the handover as usual.
