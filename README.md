@@ -92,7 +92,7 @@ the large build unless stated. Targets come from the requirements.
 | cells and area | | 708,402 cells, 224 macros (20.17 mm2), 30.06 mm2 in all | `make synth` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error | `make model` |
 
-## Known issues
+### Synthesis
 
 Cells by unit from `make synth` (large build, slow corner library):
 
