@@ -3,28 +3,32 @@
 module mtm_regs
   import mtm_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         psel_i,
-    input  logic                         penable_i,
-    input  logic                         pwrite_i,
-    input  logic        [  ApbAddrW-1:0] paddr_i,
-    input  word_t                        pwdata_i,
-    input  keep_t                        pstrb_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          psel_i,
+    input  logic                          penable_i,
+    input  logic                          pwrite_i,
+    input  logic         [  ApbAddrW-1:0] paddr_i,
+    input  word_t                         pwdata_i,
+    input  keep_t                         pstrb_i,
     // protection attributes are accepted and not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [           2:0] pprot_i,
+    input  logic         [           2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                         pready_o,
-    output word_t                        prdata_o,
-    output logic                         pslverr_o,
-    output stream_cfg_t [NumStreams-1:0] stream_cfg_o,
-    output portmap_t                     ingress_en_o,
-    output portmap_t                     egress_en_o,
-    input  ing_evt_t    [  NumPorts-1:0] ing_evt_i,
-    input  egr_evt_t    [  NumPorts-1:0] egr_evt_i,
-    output reg_req_t                     gate_req_o,
-    input  reg_rsp_t    [  NumPorts-1:0] gate_rsp_i
+    output logic                          pready_o,
+    output word_t                         prdata_o,
+    output logic                          pslverr_o,
+    output stream_cfg_t  [NumStreams-1:0] stream_cfg_o,
+    output portmap_t                      ingress_en_o,
+    output portmap_t                      egress_en_o,
+    input  ing_evt_t     [  NumPorts-1:0] ing_evt_i,
+    input  egr_evt_t     [  NumPorts-1:0] egr_evt_i,
+    output reg_req_t                      gate_req_o,
+    input  reg_rsp_t     [  NumPorts-1:0] gate_rsp_i,
+    output pool_cfg_t                     pool_cfg_o,
+    input  pool_status_t                  pool_status_i,
+    input  vpos_t        [ NumQueues-1:0] rsv_ptr_i,
+    input  vpos_t        [ NumQueues-1:0] release_i
 );
 
   // register map
@@ -33,10 +37,16 @@ module mtm_regs
   localparam logic [ApbAddrW-1:0] AddrBuild = 16'h0004;
   localparam logic [ApbAddrW-1:0] AddrIngressEn = 16'h0008;
   localparam logic [ApbAddrW-1:0] AddrEgressEn = 16'h000C;
+  localparam logic [ApbAddrW-1:0] AddrPoolCfg = 16'h0010;
+  localparam logic [ApbAddrW-1:0] AddrPoolStatus = 16'h0014;
+  localparam logic [ApbAddrW-1:0] AddrPoolWatermark = 16'h0018;
   localparam int unsigned ByteOffsetW = 2;
   localparam int unsigned WordAddrW = ApbAddrW - ByteOffsetW;
   localparam int unsigned StreamRegionW = WordAddrW - StreamW;
   localparam logic [StreamRegionW-1:0] StreamRegion = StreamRegionW'(1);
+  localparam int unsigned QueueFieldW = 5;
+  localparam int unsigned QueueRegionW = WordAddrW - QueueFieldW;
+  localparam logic [QueueRegionW-1:0] QueueRegion = QueueRegionW'(4);
   localparam int unsigned CountRegionW = 4;
   localparam int unsigned CountPortFieldW = 5;
   localparam int unsigned CountIndexW = 4;
@@ -48,11 +58,17 @@ module mtm_regs
   localparam int unsigned IngIndexW = $clog2(IngCounters);
   localparam int unsigned EgrIndexW = $clog2(EgrCounters);
   localparam int unsigned BuildFieldW = 8;
+  localparam int unsigned PoolEnableBit = 16;
 
   typedef struct packed {
     logic [StreamRegionW-1:0] region;
     stream_t                  index;
   } stream_addr_t;
+
+  typedef struct packed {
+    logic [QueueRegionW-1:0] region;
+    logic [QueueFieldW-1:0]  index;
+  } queue_addr_t;
 
   typedef struct packed {
     logic [CountRegionW-1:0]    region;
@@ -74,6 +90,13 @@ module mtm_regs
   } stream_word_t;
 
   typedef struct packed {
+    logic [WordBits-PoolEnableBit-2:0]   reserved_high;
+    logic                                enable;
+    logic [PoolEnableBit-ThresholdW-1:0] reserved_low;
+    threshold_t                          threshold;
+  } pool_cfg_word_t;
+
+  typedef struct packed {
     logic [BuildFieldW-1:0] reserved;
     logic [BuildFieldW-1:0] fixed_banks;
     logic [BuildFieldW-1:0] log2_banks;
@@ -93,7 +116,11 @@ module mtm_regs
     TargetBuild,
     TargetIngressEn,
     TargetEgressEn,
+    TargetPoolCfg,
+    TargetPoolStatus,
+    TargetPoolWatermark,
     TargetStream,
+    TargetQueueWatermark,
     TargetIngCount,
     TargetEgrCount,
     TargetGate
@@ -101,6 +128,7 @@ module mtm_regs
 
   // address decode
   stream_addr_t stream_addr;
+  queue_addr_t  queue_addr;
   count_addr_t  count_addr;
   // the offset inside a gate window is decoded by the gate
   /* verilator lint_off UNUSEDSIGNAL */
@@ -109,6 +137,7 @@ module mtm_regs
   target_e      target;
 
   assign stream_addr = stream_addr_t'(paddr_i[ApbAddrW-1:ByteOffsetW]);
+  assign queue_addr  = queue_addr_t'(paddr_i[ApbAddrW-1:ByteOffsetW]);
   assign count_addr  = count_addr_t'(paddr_i[ApbAddrW-1:ByteOffsetW]);
   assign gate_addr   = gate_addr_t'(paddr_i[ApbAddrW-1:ByteOffsetW]);
 
@@ -124,8 +153,16 @@ module mtm_regs
       target = TargetIngressEn;
     end else if (paddr_i == AddrEgressEn) begin
       target = TargetEgressEn;
+    end else if (paddr_i == AddrPoolCfg) begin
+      target = TargetPoolCfg;
+    end else if (paddr_i == AddrPoolStatus) begin
+      target = TargetPoolStatus;
+    end else if (paddr_i == AddrPoolWatermark) begin
+      target = TargetPoolWatermark;
     end else if (stream_addr.region == StreamRegion) begin
       target = TargetStream;
+    end else if ((queue_addr.region == QueueRegion) && (int'(queue_addr.index) < NumQueues)) begin
+      target = TargetQueueWatermark;
     end else if ((count_addr.region == CountRegion) && (int'(count_addr.port) < NumPorts)) begin
       if (!count_addr.egress && (int'(count_addr.index) < IngCounters)) begin
         target = TargetIngCount;
@@ -138,18 +175,24 @@ module mtm_regs
   end
 
   // access checks
-  // bits 30:11 of a stream entry are ignored on write
+  // bits 30:11 of a stream entry and bits 31:17 of POOL_CFG are ignored on write
   /* verilator lint_off UNUSEDSIGNAL */
-  stream_word_t stream_wdata;
+  stream_word_t   stream_wdata;
+  pool_cfg_word_t pool_cfg_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         len_in_range;
-  logic         len_invalid;
-  logic         access_error;
+  logic           len_in_range;
+  logic           len_invalid;
+  logic           threshold_invalid;
+  logic           access_error;
 
   assign stream_wdata = stream_word_t'(pwdata_i);
   assign len_in_range = (int'(stream_wdata.max_len) >= MinFrameBytes) &&
       (int'(stream_wdata.max_len) <= MaxFrameBytes);
   assign len_invalid = stream_wdata.enable && !len_in_range;
+
+  // a threshold above 1023 would otherwise wrap to a small one
+  assign pool_cfg_wdata = pool_cfg_word_t'(pwdata_i);
+  assign threshold_invalid = pool_cfg_wdata.reserved_low != '0;
 
   always_comb begin
     access_error = 1'b0;
@@ -157,7 +200,8 @@ module mtm_regs
       access_error = 1'b1;
     end else if (pwrite_i) begin
       access_error = (pstrb_i != '1) || (target == TargetId) || (target == TargetBuild) ||
-          ((target == TargetStream) && len_invalid);
+          (target == TargetPoolStatus) || ((target == TargetStream) && len_invalid) ||
+          ((target == TargetPoolCfg) && threshold_invalid);
     end
   end
 
@@ -168,6 +212,8 @@ module mtm_regs
   portmap_t egress_en_q;
   stream_cfg_t [NumStreams-1:0] stream_cfg_d;
   stream_cfg_t [NumStreams-1:0] stream_cfg_q;
+  pool_cfg_t pool_cfg_d;
+  pool_cfg_t pool_cfg_q;
   word_t ing_count[NumPorts][IngCounters];
   word_t egr_count[NumPorts][EgrCounters];
   logic [NumPorts-1:0][IngCounters-1:0] ing_clear;
@@ -199,10 +245,15 @@ module mtm_regs
     ingress_en_d = ingress_en_q;
     egress_en_d  = egress_en_q;
     stream_cfg_d = stream_cfg_q;
+    pool_cfg_d   = pool_cfg_q;
     if (commit) begin
       unique case (target)
         TargetIngressEn: ingress_en_d = pwdata_i[NumPorts-1:0];
         TargetEgressEn: egress_en_d = pwdata_i[NumPorts-1:0];
+        TargetPoolCfg: begin
+          pool_cfg_d.enable    = pool_cfg_wdata.enable;
+          pool_cfg_d.threshold = pool_cfg_wdata.threshold;
+        end
         TargetStream: begin
           stream_cfg_d[stream_addr.index].enable  = stream_wdata.enable;
           stream_cfg_d[stream_addr.index].max_len = stream_wdata.max_len;
@@ -217,16 +268,63 @@ module mtm_regs
       ingress_en_q <= '1;
       egress_en_q  <= '1;
       stream_cfg_q <= '0;
+      pool_cfg_q   <= '{enable: 1'b1, threshold: ThresholdW'(ThresholdReset)};
     end else begin
       ingress_en_q <= ingress_en_d;
       egress_en_q  <= egress_en_d;
       stream_cfg_q <= stream_cfg_d;
+      pool_cfg_q   <= pool_cfg_d;
     end
   end
 
   assign ingress_en_o = ingress_en_q;
   assign egress_en_o  = egress_en_q;
   assign stream_cfg_o = stream_cfg_q;
+  assign pool_cfg_o   = pool_cfg_q;
+
+  // watermarks
+  vpos_t      queue_mark   [NumQueues];
+  seg_count_t pool_in_use;
+  seg_count_t pool_mark;
+  logic       pool_restart;
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue_mark
+    vpos_t occupancy;
+    logic  restart;
+
+    assign occupancy = rsv_ptr_i[q] - release_i[q];
+    assign restart = commit && (target == TargetQueueWatermark) &&
+        (queue_addr.index == QueueFieldW'(q));
+
+    // the sample is unused here, a read sees only the mark
+    /* verilator lint_off PINCONNECTEMPTY */
+    mtm_regs_watermark #(
+        .Width(VposW)
+    ) u_watermark (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .value_i  (occupancy),
+        .restart_i(restart),
+        .sample_o (),
+        .mark_o   (queue_mark[q])
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    `MTM_ASSERT(OccupancyInRange, int'(occupancy) <= MaxQueueWords)
+  end
+
+  assign pool_restart = commit && (target == TargetPoolWatermark);
+
+  mtm_regs_watermark #(
+      .Width(SegCountW)
+  ) u_pool_watermark (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .value_i  (pool_status_i.in_use),
+      .restart_i(pool_restart),
+      .sample_o (pool_in_use),
+      .mark_o   (pool_mark)
+  );
 
   // event counters
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -270,6 +368,15 @@ module mtm_regs
           max_len: stream_cfg_q[stream_addr.index].max_len
       };
 
+  pool_cfg_word_t pool_cfg_rdata;
+
+  assign pool_cfg_rdata = '{
+          reserved_high: '0,
+          enable: pool_cfg_q.enable,
+          reserved_low: '0,
+          threshold: pool_cfg_q.threshold
+      };
+
   always_comb begin
     read_data = '0;
     unique case (target)
@@ -277,7 +384,11 @@ module mtm_regs
       TargetBuild: read_data = BuildValue;
       TargetIngressEn: read_data = WordBits'(ingress_en_q);
       TargetEgressEn: read_data = WordBits'(egress_en_q);
+      TargetPoolCfg: read_data = pool_cfg_rdata;
+      TargetPoolStatus: read_data = WordBits'(pool_in_use);
+      TargetPoolWatermark: read_data = WordBits'(pool_mark);
       TargetStream: read_data = stream_rdata;
+      TargetQueueWatermark: read_data = WordBits'(queue_mark[QueueW'(queue_addr.index)]);
       TargetIngCount: read_data = ing_count[port_t'(count_addr.port)][IngIndexW'(count_addr.index)];
       TargetEgrCount: read_data = egr_count[port_t'(count_addr.port)][EgrIndexW'(count_addr.index)];
       default: read_data = '0;
@@ -343,6 +454,10 @@ module mtm_regs
                               ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
   `MTM_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i)
   `MTM_ASSERT(ErrorOnlyWithReady, pslverr_o |-> pready_o)
+
+  // pool inputs
+  `MTM_ASSERT_KNOWN(PoolStatusKnown, pool_status_i)
+  `MTM_ASSERT(PoolInUseInRange, int'(pool_status_i.in_use) <= NumPoolSegs)
 
   // gate window handshake
   logic [NumPorts-1:0] gate_ready;

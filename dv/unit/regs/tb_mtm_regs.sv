@@ -13,26 +13,36 @@ module tb_mtm_regs;
   localparam logic [15:0] AddrIngressEn = 16'h0008;
   localparam logic [15:0] AddrEgressEn = 16'h000C;
   localparam word_t StreamEnable = 32'h8000_0000;
+  localparam logic [15:0] AddrPoolCfg = 16'h0010;
+  localparam logic [15:0] AddrPoolStatus = 16'h0014;
+  localparam logic [15:0] AddrPoolWatermark = 16'h0018;
+  localparam word_t PoolCfgReset = 32'h0001_02CD;
+  localparam int unsigned PoolKey = NumQueues;
+  localparam int unsigned NumMarks = NumQueues + 1;
 
-  logic                         clk;
-  logic                         rst_raw_n;
-  logic                         rst_n;
-  logic                         psel;
-  logic                         penable;
-  logic                         pwrite;
-  logic        [  ApbAddrW-1:0] paddr;
-  word_t                        pwdata;
-  keep_t                        pstrb;
-  logic                         pready;
-  word_t                        prdata;
-  logic                         pslverr;
-  stream_cfg_t [NumStreams-1:0] stream_cfg;
-  portmap_t                     ingress_en;
-  portmap_t                     egress_en;
-  ing_evt_t    [  NumPorts-1:0] ing_evt;
-  egr_evt_t    [  NumPorts-1:0] egr_evt;
-  reg_req_t                     gate_req;
-  reg_rsp_t    [  NumPorts-1:0] gate_rsp;
+  logic                          clk;
+  logic                          rst_raw_n;
+  logic                          rst_n;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic         [  ApbAddrW-1:0] paddr;
+  word_t                         pwdata;
+  keep_t                         pstrb;
+  logic                          pready;
+  word_t                         prdata;
+  logic                          pslverr;
+  stream_cfg_t  [NumStreams-1:0] stream_cfg;
+  portmap_t                      ingress_en;
+  portmap_t                      egress_en;
+  ing_evt_t     [  NumPorts-1:0] ing_evt;
+  egr_evt_t     [  NumPorts-1:0] egr_evt;
+  reg_req_t                      gate_req;
+  reg_rsp_t     [  NumPorts-1:0] gate_rsp;
+  pool_cfg_t                     pool_cfg;
+  pool_status_t                  pool_status;
+  vpos_t        [ NumQueues-1:0] rsv_ptr;
+  vpos_t        [ NumQueues-1:0] release_pos;
 
   mtm_reset_sync u_reset_sync (
       .clk_i (clk),
@@ -41,25 +51,29 @@ module tb_mtm_regs;
   );
 
   mtm_regs dut (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .psel_i      (psel),
-      .penable_i   (penable),
-      .pwrite_i    (pwrite),
-      .paddr_i     (paddr),
-      .pwdata_i    (pwdata),
-      .pstrb_i     (pstrb),
-      .pprot_i     (3'b000),
-      .pready_o    (pready),
-      .prdata_o    (prdata),
-      .pslverr_o   (pslverr),
-      .stream_cfg_o(stream_cfg),
-      .ingress_en_o(ingress_en),
-      .egress_en_o (egress_en),
-      .ing_evt_i   (ing_evt),
-      .egr_evt_i   (egr_evt),
-      .gate_req_o  (gate_req),
-      .gate_rsp_i  (gate_rsp)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .paddr_i      (paddr),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .pprot_i      (3'b000),
+      .pready_o     (pready),
+      .prdata_o     (prdata),
+      .pslverr_o    (pslverr),
+      .stream_cfg_o (stream_cfg),
+      .ingress_en_o (ingress_en),
+      .egress_en_o  (egress_en),
+      .ing_evt_i    (ing_evt),
+      .egr_evt_i    (egr_evt),
+      .gate_req_o   (gate_req),
+      .gate_rsp_i   (gate_rsp),
+      .pool_cfg_o   (pool_cfg),
+      .pool_status_i(pool_status),
+      .rsv_ptr_i    (rsv_ptr),
+      .release_i    (release_pos)
   );
 
   // narrow counter for the saturation check
@@ -199,6 +213,148 @@ module tb_mtm_regs;
     end
   endtask
 
+  // occupancy and pool drive, the model keeps what was driven
+  int unsigned occ          [NumMarks];
+  bit          random_drive;
+
+  function automatic logic [ApbAddrW-1:0] queue_mark_addr(int unsigned queue);
+    return ApbAddrW'(32'h0200 + 4 * queue);
+  endfunction
+
+  function automatic void set_occ(int unsigned queue, int unsigned value);
+    vpos_t base;
+    base = vpos_t'($urandom);
+    if ($urandom_range(3) == 0) base = '1 - vpos_t'($urandom_range(7));
+    occ[queue] = value;
+    release_pos[queue] = base;
+    rsv_ptr[queue] = base + vpos_t'(value);
+  endfunction
+
+  function automatic void set_in_use(int unsigned value);
+    occ[PoolKey] = value;
+    pool_status.in_use = seg_count_t'(value);
+  endfunction
+
+  function automatic word_t distinct_occ(int unsigned queue);
+    return word_t'(3 * queue + 1 + ((queue % 2) << 14));
+  endfunction
+
+  function automatic int unsigned random_occ();
+    case ($urandom_range(
+        3
+    ))
+      0: return $urandom_range(MaxQueueWords);
+      1: return MaxQueueWords - $urandom_range(3);
+      2: return $urandom_range(SegWords);
+      default: return $urandom_range(40);
+    endcase
+  endfunction
+
+  always @(negedge clk) begin
+    if (random_drive) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if ($urandom_range(5) == 0) set_occ(q, random_occ());
+      end
+      if ($urandom_range(5) == 0) set_in_use($urandom_range(NumPoolSegs));
+    end
+  end
+
+  // Reference model of the register rules: a watermark read with setup in cycle s returns the
+  // highest value of cycles start to s - 2, a restart completed in cycle w moves start to w - 1,
+  // and reset moves start to the first cycle out of reset.
+  longint      cycle;
+  int unsigned history       [longint];
+  longint      mark_start    [NumMarks];
+  pool_cfg_t   cfg_model;
+  bit          read_pending;
+  bit          read_modelled;
+  word_t       read_expected;
+  int unsigned reads_checked;
+  int unsigned restarts_seen;
+
+  function automatic longint history_key(longint when, int unsigned key);
+    return when * NumMarks + longint'(key);
+  endfunction
+
+  function automatic int unsigned model_mark(int unsigned key, longint setup);
+    int unsigned highest = 0;
+    for (longint t = mark_start[key]; t <= setup - 2; t++) begin
+      if (history[history_key(t, key)] > highest) highest = history[history_key(t, key)];
+    end
+    return highest;
+  endfunction
+
+  // mark index of a watermark address, -1 for any other
+  function automatic int mark_of(logic [ApbAddrW-1:0] addr);
+    if (addr == AddrPoolWatermark) return PoolKey;
+    if (int'(addr) >= 32'h0200 && int'(addr) < 32'h0200 + 4 * NumQueues && addr[1:0] == 2'b00) begin
+      return (int'(addr) - 32'h0200) >> 2;
+    end
+    return -1;
+  endfunction
+
+  initial begin
+    cycle = 0;
+    foreach (mark_start[k]) mark_start[k] = 1;
+    cfg_model = '{enable: 1'b1, threshold: ThresholdW'(ThresholdReset)};
+    read_pending = 1'b0;
+    reads_checked = 0;
+    restarts_seen = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (mark_start[k]) mark_start[k] = cycle + 1;
+      cfg_model = '{enable: 1'b1, threshold: ThresholdW'(ThresholdReset)};
+      read_pending = 1'b0;
+      // A synchronizer that powers up low gives no reset edge, so the first clock edge resets.
+      if (cycle > 0 && pool_cfg !== cfg_model) begin
+        $fatal(1, "cycle %0d: pool_cfg_o %p in reset", cycle, pool_cfg);
+      end
+    end else begin
+      for (int unsigned k = 0; k < NumMarks; k++) history[history_key(cycle, k)] = occ[k];
+      if (pool_cfg !== cfg_model) begin
+        $fatal(1, "cycle %0d: pool_cfg_o %p, expected %p", cycle, pool_cfg, cfg_model);
+      end
+
+      // setup phase
+      if (psel && !penable && !pwrite) begin
+        read_pending  = 1'b1;
+        read_modelled = 1'b1;
+        if (mark_of(paddr) >= 0) begin
+          read_expected = word_t'(model_mark(mark_of(paddr), cycle));
+        end else if (paddr == AddrPoolStatus) begin
+          read_expected = (cycle - 1 >= mark_start[PoolKey]) ?
+              word_t'(history[history_key(cycle-1, PoolKey)]) : '0;
+        end else if (paddr == AddrPoolCfg) begin
+          read_expected = {15'd0, cfg_model.enable, 6'd0, cfg_model.threshold};
+        end else begin
+          read_modelled = 1'b0;
+        end
+      end
+
+      // completion
+      if (psel && penable && pready) begin
+        if (!pwrite && read_pending && read_modelled) begin
+          if (pslverr || prdata !== read_expected) begin
+            $fatal(1, "cycle %0d: read %h gave %h err %0d, model %h", cycle, paddr, prdata,
+                   pslverr, read_expected);
+          end
+          reads_checked++;
+        end
+        if (pwrite && !pslverr && mark_of(paddr) >= 0) begin
+          mark_start[mark_of(paddr)] = cycle - 1;
+          restarts_seen++;
+        end
+        if (pwrite && !pslverr && paddr == AddrPoolCfg) begin
+          cfg_model = '{enable: pwdata[16], threshold: pwdata[ThresholdW-1:0]};
+        end
+        read_pending = 1'b0;
+      end
+    end
+    cycle++;
+  end
+
   initial begin
     word_t rdata;
     bit err;
@@ -206,19 +362,23 @@ module tb_mtm_regs;
     int unsigned release_edges;
 
     void'($urandom(Seed));
-    psel        = 1'b0;
-    penable     = 1'b0;
-    pwrite      = 1'b0;
-    paddr       = '0;
-    pwdata      = '0;
-    pstrb       = '0;
-    ing_evt     = '0;
-    egr_evt     = '0;
-    small_inc   = 1'b0;
-    small_clear = 1'b0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    ing_evt      = '0;
+    egr_evt      = '0;
+    small_inc    = 1'b0;
+    small_clear  = 1'b0;
+    rsv_ptr      = '0;
+    release_pos  = '0;
+    pool_status  = '0;
+    random_drive = 1'b0;
 
     // reset, with the bus trying to access
-    rst_raw_n   = 1'b0;
+    rst_raw_n    = 1'b0;
     #1;
     if (rst_n !== 1'b0) $fatal(1, "synchronized reset not asserted asynchronously");
     @(negedge clk);
@@ -288,9 +448,11 @@ module tb_mtm_regs;
     expect_read(16'h0004, ExpectedBuild);
     expect_read_error(16'h0002);
     expect_read_error(16'h0009);
-    expect_read_error(16'h0010);
+    expect_read_error(16'h001c);
     expect_read_error(16'h00fc);
-    expect_read_error(16'h0200);
+    expect_read_error(queue_mark_addr(NumQueues));
+    expect_read_error(16'h0280);
+    expect_read_error(16'h02fc);
     expect_read_error(ing_count_addr(0, $bits(ing_evt_t)));
     expect_read_error(16'h103c);
     expect_read_error(egr_count_addr(0, $bits(egr_evt_t)));
@@ -299,7 +461,8 @@ module tb_mtm_regs;
     expect_read_error(16'h4000);
     expect_read_error(gate_addr(NumPorts, 0));
     expect_read_error(16'hfffc);
-    expect_write(16'h0010, 32'h1, 4'b1111, 1'b1);
+    expect_write(16'h001c, 32'h1, 4'b1111, 1'b1);
+    expect_write(queue_mark_addr(NumQueues), 32'h1, 4'b1111, 1'b1);
     expect_read(AddrIngressEn, 32'hffff_a5a5 & PortMask);
 
     // counters
@@ -373,6 +536,178 @@ module tb_mtm_regs;
     if (gate_requests != 3) $fatal(1, "%0d gate requests, expected 3", gate_requests);
     expect_write(gate_addr(0, 32'h24), 32'h1, 4'b0111, 1'b1);
     if (gate_requests != 3) $fatal(1, "partial write forwarded to the gate");
+
+    // pool configuration
+    expect_read(AddrPoolCfg, PoolCfgReset);
+    expect_write(AddrPoolCfg, 32'hfffe_03ff, 4'b1111, 1'b0);
+    expect_read(AddrPoolCfg, 32'h0000_03ff);
+    if (pool_cfg !== '{enable: 1'b0, threshold: 10'd1023}) $fatal(1, "pool_cfg_o %p", pool_cfg);
+    expect_write(AddrPoolCfg, 32'h0001_0000, 4'b1111, 1'b0);
+    expect_read(AddrPoolCfg, 32'h0001_0000);
+    expect_write(AddrPoolCfg, 32'h0001_0400, 4'b1111, 1'b1);
+    expect_write(AddrPoolCfg, 32'h0000_8123, 4'b1111, 1'b1);
+    expect_write(AddrPoolCfg, 32'h0001_0123, 4'b1011, 1'b1);
+    expect_read(AddrPoolCfg, 32'h0001_0000);
+    expect_write(AddrPoolCfg, 32'h0001_0155, 4'b1111, 1'b0);
+    if (pool_cfg !== '{enable: 1'b1, threshold: 10'h155}) $fatal(1, "pool_cfg_o %p", pool_cfg);
+
+    // pool status and watermarks after reset, access types
+    expect_read(AddrPoolStatus, '0);
+    expect_read(AddrPoolWatermark, '0);
+    for (int unsigned q = 0; q < NumQueues; q++) expect_read(queue_mark_addr(q), '0);
+    @(negedge clk);
+    set_in_use(5);
+    repeat (2) @(negedge clk);
+    expect_read(AddrPoolStatus, 32'd5);
+    expect_write(AddrPoolStatus, 32'h0, 4'b1111, 1'b1);
+    expect_read(AddrPoolStatus, 32'd5);
+    expect_read(AddrPoolWatermark, 32'd5);
+    expect_write(AddrPoolWatermark, 32'h0, 4'b0001, 1'b1);
+    expect_read(AddrPoolWatermark, 32'd5);
+
+    // every queue keeps its own mark
+    @(negedge clk);
+    for (int unsigned q = 0; q < NumQueues; q++) set_occ(q, distinct_occ(q));
+    @(negedge clk);
+    for (int unsigned q = 0; q < NumQueues; q++) set_occ(q, 0);
+    for (int unsigned q = 0; q < NumQueues; q++) expect_read(queue_mark_addr(q), distinct_occ(q));
+    expect_write(queue_mark_addr(3), 32'hffff_ffff, 4'b1111, 1'b0);
+    expect_read(queue_mark_addr(3), '0);
+    expect_read(queue_mark_addr(2), distinct_occ(2));
+    expect_read(queue_mark_addr(4), distinct_occ(4));
+    for (int unsigned q = 0; q < NumQueues; q++) expect_write(queue_mark_addr(q), '0, '1, 1'b0);
+
+    // largest occupancy, positions across the vpos wrap
+    @(negedge clk);
+    set_occ(NumQueues - 1, MaxQueueWords);
+    release_pos[0] = '1 - vpos_t'(2);
+    rsv_ptr[0] = vpos_t'(5);
+    occ[0] = 8;
+    @(negedge clk);
+    expect_read(queue_mark_addr(NumQueues - 1), word_t'(MaxQueueWords));
+    expect_read(queue_mark_addr(0), 32'd8);
+
+    // a one-cycle peak is in a read set up two cycles later, not one
+    @(negedge clk);
+    set_occ(1, 100);
+    expect_write(queue_mark_addr(1), '0, '1, 1'b0);
+    @(negedge clk);
+    set_occ(1, 900);
+    fork
+      expect_read(queue_mark_addr(1), 32'd100);
+      begin
+        @(negedge clk);
+        set_occ(1, 100);
+      end
+    join
+    @(negedge clk);
+    set_occ(1, 901);
+    @(negedge clk);
+    set_occ(1, 100);
+    expect_read(queue_mark_addr(1), 32'd901);
+    @(negedge clk);
+    set_in_use(NumPoolSegs);
+    @(negedge clk);
+    set_in_use(1);
+    expect_read(AddrPoolWatermark, word_t'(NumPoolSegs));
+    expect_read(AddrPoolStatus, 32'd1);
+
+    // restart and update in one cycle, the value of cycle w - 1 is kept, older ones are not
+    @(negedge clk);
+    set_occ(2, 500);
+    @(negedge clk);
+    set_occ(2, 50);
+    fork
+      expect_write(queue_mark_addr(2), '0, '1, 1'b0);
+      begin
+        @(negedge clk);
+        set_occ(2, 800);
+        @(negedge clk);
+        set_occ(2, 50);
+      end
+    join
+    expect_read(queue_mark_addr(2), 32'd800);
+    @(negedge clk);
+    set_occ(2, 700);
+    fork
+      expect_write(queue_mark_addr(2), '0, '1, 1'b0);
+      begin
+        @(negedge clk);
+        set_occ(2, 60);
+      end
+    join
+    expect_read(queue_mark_addr(2), 32'd60);
+    @(negedge clk);
+    set_in_use(9);
+    fork
+      expect_write(AddrPoolWatermark, '0, '1, 1'b0);
+      begin
+        @(negedge clk);
+        set_in_use(2);
+        @(negedge clk);
+        set_in_use(3);
+        @(negedge clk);
+        set_in_use(0);
+      end
+    join
+    expect_read(AddrPoolWatermark, 32'd3);
+
+    // random occupancies against random reads and restarts
+    random_drive = 1'b1;
+    repeat (600) begin
+      int unsigned pick;
+      logic [ApbAddrW-1:0] addr;
+      pick = $urandom_range(NumQueues + 2);
+      addr = (pick < NumQueues) ?
+          queue_mark_addr(pick) : (pick == NumQueues) ? AddrPoolWatermark : AddrPoolStatus;
+      if ($urandom_range(3) == 0) begin
+        apb(1'b1, addr, $urandom, '1, rdata, err, waits);
+        if (err != (addr == AddrPoolStatus)) $fatal(1, "write %h: err %0d", addr, err);
+      end else begin
+        apb(1'b0, addr, '0, '0, rdata, err, waits);
+      end
+      if ($urandom_range(7) == 0) repeat ($urandom_range(4)) @(negedge clk);
+    end
+
+    // reset in the middle of updates, away from a clock edge
+    expect_write(AddrPoolCfg, 32'h0000_0011, 4'b1111, 1'b0);
+    @(posedge clk);
+    #3;
+    rst_raw_n = 1'b0;
+    #1;
+    if (rst_n !== 1'b0) $fatal(1, "synchronized reset not asserted asynchronously");
+    repeat (4) @(negedge clk);
+    if (pool_cfg !== '{enable: 1'b1, threshold: 10'(ThresholdReset)}) begin
+      $fatal(1, "pool_cfg_o %p in reset", pool_cfg);
+    end
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      if (dut.queue_mark[q] !== '0) $fatal(1, "queue %0d mark not cleared by reset", q);
+    end
+    rst_raw_n = 1'b1;
+    while (rst_n !== 1'b1) @(negedge clk);
+    expect_read(AddrPoolCfg, PoolCfgReset);
+    repeat (200) begin
+      int unsigned pick;
+      pick = $urandom_range(NumQueues);
+      apb(1'b0, (pick < NumQueues) ? queue_mark_addr(pick) : AddrPoolWatermark, '0, '0, rdata, err,
+          waits);
+    end
+    random_drive = 1'b0;
+
+    // restart with every value at 0
+    @(negedge clk);
+    set_occ(5, 0);
+    set_in_use(0);
+    @(negedge clk);
+    expect_write(queue_mark_addr(5), '0, '1, 1'b0);
+    expect_write(AddrPoolWatermark, '0, '1, 1'b0);
+    expect_read(queue_mark_addr(5), '0);
+    expect_read(AddrPoolWatermark, '0);
+
+    if (reads_checked < 500 || restarts_seen < 100) begin
+      $fatal(1, "model checked %0d reads and %0d restarts only", reads_checked, restarts_seen);
+    end
+    $display("model checked %0d reads and %0d restarts", reads_checked, restarts_seen);
 
     $display("PASS tb_mtm_regs");
     $finish;
