@@ -43,4 +43,71 @@ package mtm_egress_pkg;
     return {rsv_words - 1'b1, 2'b00};
   endfunction
 
+  // runs of a best-effort queue
+
+  function automatic logic run_at_end(logic pool, vpos_t origin, vpos_t v);
+    vpos_t offset;
+    offset = v - origin;
+    return pool && (offset >= VposW'(SegWords));
+  endfunction
+
+  function automatic run_t run_follow(run_t run, link_t link);
+    run_t  result;
+    vpos_t seg_end;
+    seg_end = run.origin + VposW'(SegWords);
+    result  = run;
+    if (!link.set) begin
+      return run;
+    end else if (link.ret) begin
+      result.pool   = 1'b0;
+      result.origin = seg_end - VposW'(run.ret_count);
+    end else begin
+      result.seg    = link.next;
+      result.origin = seg_end;
+    end
+    return result;
+  endfunction
+
+  function automatic run_t run_enter(run_t run, vpos_t v, detour_t [MaxDetours-1:0] detour);
+    run_t result;
+    result = run;
+    if (!run.pool) begin
+      for (int r = MaxDetours - 1; r >= 0; r--) begin
+        if (detour[r].valid && (detour[r].leave == v)) begin
+          result = '{
+              pool: 1'b1,
+              seg: detour[r].first,
+              origin: v,
+              ret_count: detour[r].ret_count
+          };
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // a run taken to position v, which lies at most one segment end past it
+  function automatic run_t run_resolve(run_t run, vpos_t v, link_t [NumPoolSegs-1:0] link,
+                                       detour_t [MaxDetours-1:0] detour);
+    run_t result;
+    result = run;
+    if (run_at_end(run.pool, run.origin, v)) begin
+      result = run_follow(run, link[run.seg]);
+    end
+    return run_enter(result, v, detour);
+  endfunction
+
+  function automatic logic run_same(run_t a, run_t b);
+    fix_count_t a_origin;
+    fix_count_t b_origin;
+    a_origin = fix_count_t'(a.origin);
+    b_origin = fix_count_t'(b.origin);
+    if (a.pool != b.pool) begin
+      return 1'b0;
+    end else if (a.pool) begin
+      return (a.seg == b.seg) && (a.origin == b.origin) && (a.ret_count == b.ret_count);
+    end
+    return a_origin == b_origin;
+  endfunction
+
 endpackage

@@ -8,34 +8,39 @@ module mtm_egress_reader
     parameter  int unsigned FifoDepth  = 8,
     localparam int unsigned FifoCountW = $clog2(FifoDepth + 1)
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  vpos_t                         be_frontier_i,
-    input  vpos_t                         sched_frontier_i,
-    input  vpos_t                         be_rsv_ptr_i,
-    input  vpos_t                         sched_rsv_ptr_i,
-    input  head_status_t                  head_status_i,
-    input  logic                          sched_open_i,
-    input  logic         [FifoCountW-1:0] fifo_count_i,
-    input  logic                          flush_i,
-    input  logic                          drop_i,
-    input  logic                          start_i,
-    input  logic                          refuse_i,
-    input  logic                          pass_i,
-    input  logic                          pop_i,
-    output vpos_t                         be_release_o,
-    output vpos_t                         sched_release_o,
-    output bank_cmd_t                     rd_cmd_o,
-    input  word_t                         rd_data_i,
-    output logic                          word_valid_o,
-    output logic                          skip_o,
-    output frame_desc_t                   head_o,
-    output logic         [           1:0] desc_count_o,
-    output logic                          be_reading_o,
-    output logic                          be_complete_o,
-    output logic                          sched_queued_o,
-    output vpos_t                         frame_base_o,
-    output rsv_t                          frame_issued_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  vpos_t                          be_frontier_i,
+    input  vpos_t                          sched_frontier_i,
+    input  vpos_t                          be_rsv_ptr_i,
+    input  vpos_t                          sched_rsv_ptr_i,
+    input  head_status_t                   head_status_i,
+    input  detour_t      [ MaxDetours-1:0] be_detour_i,
+    input  link_t        [NumPoolSegs-1:0] link_i,
+    input  logic                           be_idle_return_i,
+    output logic                           be_idle_o,
+    output be_read_evt_t                   be_read_evt_o,
+    input  logic                           sched_open_i,
+    input  logic         [ FifoCountW-1:0] fifo_count_i,
+    input  logic                           flush_i,
+    input  logic                           drop_i,
+    input  logic                           start_i,
+    input  logic                           refuse_i,
+    input  logic                           pass_i,
+    input  logic                           pop_i,
+    output vpos_t                          be_release_o,
+    output vpos_t                          sched_release_o,
+    output bank_cmd_t                      rd_cmd_o,
+    input  word_t                          rd_data_i,
+    output logic                           word_valid_o,
+    output logic                           skip_o,
+    output frame_desc_t                    head_o,
+    output logic         [            1:0] desc_count_o,
+    output logic                           be_reading_o,
+    output logic                           be_complete_o,
+    output logic                           sched_queued_o,
+    output vpos_t                          frame_base_o,
+    output rsv_t                           frame_issued_o
 );
 
   localparam int unsigned ReadLatency = 3;
@@ -68,6 +73,7 @@ module mtm_egress_reader
   rsv_t rd_rsv_q, rd_rsv_d;
   rsv_t rd_words_q, rd_words_d;
   logic rd_known_q, rd_known_d;
+  logic be_idle_q, be_idle_d;
   vpos_t [1:0] read_ptr_q, read_ptr_d;
   vpos_t [1:0] release_q, release_d;
   rd_tag_t [ReadLatency-1:0] tag_q;
@@ -109,6 +115,17 @@ module mtm_egress_reader
   logic desc_tail;
   vpos_t flush_ptr;
 
+  // best-effort runs
+  run_t be_ptr_run;
+  run_t be_data_run;
+  logic be_ptr_ready;
+  logic be_data_ready;
+  logic be_frame;
+  logic be_ptr_load;
+  logic be_hdr_issue;
+  logic run_ready;
+  logic next_written;
+
   assign rd_hdr = header_t'(rd_data_i);
   assign final_errored = head_status_i.final_hdr.errored;
   assign final_len = head_status_i.final_hdr.len_bytes;
@@ -128,7 +145,10 @@ module mtm_egress_reader
   assign head_match = head_status_i.valid && (head_status_i.base == rd_base_q) &&
       (rd_cls_q == ClassScheduled) && (rd_state_q != RdIdle);
   assign sched_avail = vpos_ahead(sched_frontier_i, read_ptr_q[ClassScheduled]);
-  assign be_avail = vpos_ahead(be_frontier_i, read_ptr_q[ClassBestEffort]);
+  assign be_avail = vpos_ahead(be_frontier_i, read_ptr_q[ClassBestEffort]) && be_ptr_ready;
+  assign be_frame = (rd_state_q != RdIdle) && (rd_cls_q == ClassBestEffort);
+  assign run_ready = (rd_cls_q == ClassScheduled) || be_data_ready;
+  assign next_written = vpos_ahead(frontier[rd_cls_q], rd_next_q);
   assign desc_room = (desc_count_q < 2'(DescDepth));
   assign desc_tail = desc_wr_q - 1'b1;
   assign tail_start_now = start_i && (desc_count_q == 2'd1);
@@ -176,6 +196,7 @@ module mtm_egress_reader
     read_frame = 1'b0;
     read_limit_ok = 1'b0;
     release_d = release_q;
+    be_ptr_load = 1'b0;
 
     unique case (rd_state_q)
       RdIdle: ;
@@ -287,9 +308,8 @@ module mtm_egress_reader
     end else begin
       read_limit_ok = head_match && ((rd_rsv_d == '0) || (rd_issued_q < rd_rsv_d - 1'b1));
     end
-    if (!flush_i && !skip_now && read_frame && read_limit_ok && fifo_room && vpos_ahead(
-            frontier[rd_cls_q], rd_next_q
-        )) begin
+    if (!flush_i && !skip_now && read_frame && read_limit_ok && fifo_room && run_ready &&
+        next_written) begin
       data_issue  = 1'b1;
       issue_vpos  = rd_next_q;
       rd_next_d   = rd_next_q + 1'b1;
@@ -299,6 +319,7 @@ module mtm_egress_reader
     // frame boundary
     if (skip_now || ((rd_state_d == RdData) && rd_known_d && (rd_issued_d == rd_words_d))) begin
       read_ptr_d[rd_cls_q] = rd_base_q + VposW'(rd_rsv_d);
+      be_ptr_load = (rd_cls_q == ClassBestEffort);
       rd_state_d = RdIdle;
     end
 
@@ -308,6 +329,7 @@ module mtm_egress_reader
       tail_update = 1'b0;
       reader_skip_evt = 1'b0;
       read_ptr_d[rd_cls_q] = flush_ptr;
+      be_ptr_load = (rd_cls_q == ClassBestEffort);
       rd_state_d = RdIdle;
     end
 
@@ -344,16 +366,46 @@ module mtm_egress_reader
     end
   end
 
-  // read command
+  // read command, best effort through its run
+  assign be_hdr_issue = hdr_issue && (issue_cls == ClassBestEffort);
+
   always_comb begin
     rd_cmd_d = '0;
     if (hdr_issue || data_issue) begin
-      rd_cmd_d.en   = 1'b1;
-      rd_cmd_d.bank = fixed_bank(queue_of(issue_cls, port_t'(Port)), issue_vpos);
-      rd_cmd_d.row  = fixed_row(issue_vpos);
+      if (issue_cls == ClassScheduled) begin
+        rd_cmd_d.en   = 1'b1;
+        rd_cmd_d.bank = fixed_bank(queue_of(ClassScheduled, port_t'(Port)), issue_vpos);
+        rd_cmd_d.row  = fixed_row(issue_vpos);
+      end else begin
+        rd_cmd_d = run_place(queue_of(ClassBestEffort, port_t'(Port)),
+                             hdr_issue ? be_ptr_run : be_data_run, issue_vpos);
+      end
     end
     tag_d = '{valid: hdr_issue || data_issue, header: hdr_issue};
   end
+
+  mtm_egress_runs u_runs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .detour_i     (be_detour_i),
+      .link_i       (link_i),
+      .idle_return_i(be_idle_return_i),
+      .ptr_i        (read_ptr_q[ClassBestEffort]),
+      .ptr_new_i    (read_ptr_d[ClassBestEffort]),
+      .ptr_load_i   (be_ptr_load),
+      .hdr_issue_i  (be_hdr_issue),
+      .frame_i      (be_frame),
+      .base_i       (rd_base_q),
+      .next_i       (rd_next_q),
+      .next_new_i   (rd_next_d),
+      .release_i    (release_q[ClassBestEffort]),
+      .release_new_i(release_d[ClassBestEffort]),
+      .ptr_run_o    (be_ptr_run),
+      .ptr_ready_o  (be_ptr_ready),
+      .data_run_o   (be_data_run),
+      .data_ready_o (be_data_ready),
+      .read_evt_o   (be_read_evt_o)
+  );
 
   // descriptor queue
   always_comb begin
@@ -395,6 +447,19 @@ module mtm_egress_reader
     end
   end
 
+  // idle best-effort queue, nothing read, queued or held
+  always_comb begin
+    logic queued;
+    queued = 1'b0;
+    for (int unsigned i = 0; i < DescDepth; i++) begin
+      if ((2'(i) < desc_count_d) && (desc_d[desc_rd_d+1'(i)].cls == ClassBestEffort)) begin
+        queued = 1'b1;
+      end
+    end
+    be_idle_d = !queued && !((rd_state_d != RdIdle) && (rd_cls_d == ClassBestEffort)) &&
+        (read_ptr_d[ClassBestEffort] == release_d[ClassBestEffort]);
+  end
+
   // registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,6 +471,7 @@ module mtm_egress_reader
       rd_rsv_q <= '0;
       rd_words_q <= '0;
       rd_known_q <= 1'b0;
+      be_idle_q <= 1'b0;
       read_ptr_q <= '0;
       release_q <= '0;
       tag_q <= '0;
@@ -423,6 +489,7 @@ module mtm_egress_reader
       rd_rsv_q <= rd_rsv_d;
       rd_words_q <= rd_words_d;
       rd_known_q <= rd_known_d;
+      be_idle_q <= be_idle_d;
       read_ptr_q <= read_ptr_d;
       release_q <= release_d;
       if (flush_i) begin
@@ -452,7 +519,8 @@ module mtm_egress_reader
   assign skip_o = reader_skip_evt;
   assign head_o = desc_q[desc_rd_q];
   assign desc_count_o = desc_count_q;
-  assign be_reading_o = (rd_state_q != RdIdle) && (rd_cls_q == ClassBestEffort);
+  assign be_reading_o = be_frame;
+  assign be_idle_o = be_idle_q;
   assign sched_queued_o = vpos_ahead(sched_rsv_ptr_i, read_ptr_q[ClassScheduled]);
   assign frame_base_o = rd_base_q;
   assign frame_issued_o = rd_issued_q;
@@ -464,6 +532,8 @@ module mtm_egress_reader
   `MTM_ASSERT(a_sched_read_open, hdr_issue && (issue_cls == ClassScheduled) |-> sched_open_i)
   `MTM_ASSERT_KNOWN(a_header_known, hdr_back ? rd_data_i : '0)
   `MTM_ASSERT(a_unicast_header, hdr_back |-> !rd_hdr.mcref)
+  `MTM_ASSERT(a_be_data_in_run, data_issue && (rd_cls_q == ClassBestEffort) |-> be_data_ready)
+  `MTM_ASSERT(a_be_idle_return, be_idle_return_i |-> be_idle_o && !be_frame)
 
   // fifo and descriptor bounds
   `MTM_ASSERT(a_fifo_reserved,

@@ -11,5 +11,6 @@ rtl/mtm_bankarray.sv
 rtl/mtm_egress_pkg.sv
 rtl/mtm_egress_fifo.sv
 rtl/mtm_egress_out.sv
+rtl/mtm_egress_runs.sv
 rtl/mtm_egress_reader.sv
 rtl/mtm_egress.sv

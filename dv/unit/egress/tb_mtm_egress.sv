@@ -33,6 +33,11 @@ module tb_mtm_egress;
   logic m_tlast;
   egr_user_t m_tuser;
   egr_evt_t evt;
+  detour_t [MaxDetours-1:0] be_detour;
+  link_t [NumPoolSegs-1:0] link;
+  logic be_idle_return;
+  logic be_idle;
+  be_read_evt_t be_read_evt;
 
   mtm_egress #(
       .Port(Port)
@@ -45,6 +50,11 @@ module tb_mtm_egress;
       .be_rsv_ptr_i    (be_rsv_ptr),
       .sched_rsv_ptr_i (sched_rsv_ptr),
       .head_status_i   (head_status),
+      .be_detour_i     (be_detour),
+      .link_i          (link),
+      .be_idle_return_i(be_idle_return),
+      .be_idle_o       (be_idle),
+      .be_read_evt_o   (be_read_evt),
       .be_release_o    (be_release),
       .sched_release_o (sched_release),
       .rd_cmd_o        (rd_cmd),
@@ -143,6 +153,9 @@ module tb_mtm_egress;
   int watch_bank;
   int watch_row;
   int watch_reads;
+  int watch2_bank;
+  int watch2_row;
+  int watch2_reads;
 
   function automatic int vmask(int v);
     return v & VposMask;
@@ -174,10 +187,178 @@ module tb_mtm_egress;
     return w;
   endfunction
 
+  // best-effort placement by the reserve, with its detour records and pool links
+  class record_c;
+    int leave;
+    int first;
+    int ret_count;
+    int from;
+  endclass
+
+  class held_c;
+    int seg;
+    int origin;
+  endclass
+
+  int place_bank[int];
+  int place_row[int];
+  int fixed_at[int];
+  bit model_in_pool;
+  int model_seg;
+  int model_offset;
+  int model_fixed;
+  bit be_pool_choice;
+  bit seg_held[NumPoolSegs];
+  bit link_set[NumPoolSegs];
+  bit link_ret[NumPoolSegs];
+  int link_next[NumPoolSegs];
+  int link_from[NumPoolSegs];
+  record_c records[$];
+  held_c held[$];
+  int max_records;
+  bit idle_return_on;
+  int count_seg_free;
+  int count_retire;
+  int count_idle_return;
+
+  function automatic bit vpos_not_behind_tb(int a, int b);
+    return vmask(a - b) < (VposMask + 1) / 2;
+  endfunction
+
+  // word k of the fixed segment or of pool segment s
+  function automatic void place_word(int v, bit pool, int s, int k);
+    int bank;
+    int row;
+    if (pool) begin
+      bank = 2 * NumPorts * FixedBanks + s * FixedBanks + k % FixedBanks;
+      row  = k / FixedBanks;
+    end else begin
+      bank = queue_index(1'b0) * FixedBanks + (k % SegWords) % FixedBanks;
+      row  = ((k % SegWords) / FixedBanks) % BankWords;
+    end
+    place_bank[vmask(v)] = bank;
+    place_row[vmask(v)]  = row;
+  endfunction
+
+  function automatic int grant_seg();
+    for (int s = 0; s < NumPoolSegs; s++) begin
+      if (!seg_held[s]) begin
+        seg_held[s] = 1'b1;
+        link_set[s] = 1'b0;
+        return s;
+      end
+    end
+    $fatal(1, "test plan: no free pool segment");
+    return -1;
+  endfunction
+
+  function automatic void hold_seg(int s, int origin);
+    held_c h;
+    h = new();
+    h.seg = s;
+    h.origin = vmask(origin);
+    held.push_back(h);
+  endfunction
+
+  function automatic void set_link(int s, bit ret, int next, int from);
+    link_set[s]  = 1'b1;
+    link_ret[s]  = ret;
+    link_next[s] = next;
+    link_from[s] = from;
+  endfunction
+
+  // fixed words the frame places must fit the fixed free words at the current release
+  function automatic void check_fixed_room(int words);
+    int used;
+    if (!fixed_at.exists(int'(be_release)))
+      $fatal(1, "release %0d not at a frame edge", be_release);
+    used = (model_fixed - fixed_at[int'(be_release)]) & (2 * SegWords - 1);
+    if (used + words > SegWords) $fatal(1, "test plan overflows the fixed segment");
+  endfunction
+
+  // placement of a frame of w words at vpos v, decided at its reservation in cycle from
+  function automatic void place_be(int v, int w, bit pool, int from);
+    fixed_at[vmask(v)] = model_fixed;
+    if (!model_in_pool) begin
+      if (pool) begin
+        record_c r;
+        if (records.size() >= 2) $fatal(1, "test plan: third detour record");
+        model_seg = grant_seg();
+        hold_seg(model_seg, v);
+        r = new();
+        r.leave = vmask(v);
+        r.first = model_seg;
+        r.ret_count = model_fixed;
+        r.from = from;
+        records.push_back(r);
+        if (records.size() > max_records) max_records = records.size();
+        for (int k = 0; k < w; k++) place_word(v + k, 1'b1, model_seg, k);
+        model_in_pool = 1'b1;
+        model_offset  = w;
+      end else begin
+        check_fixed_room(w);
+        for (int k = 0; k < w; k++) place_word(v + k, 1'b0, 0, model_fixed + k);
+        model_fixed = (model_fixed + w) % (2 * SegWords);
+      end
+    end else if (model_offset + w <= SegWords) begin
+      for (int k = 0; k < w; k++) place_word(v + k, 1'b1, model_seg, model_offset + k);
+      model_offset += w;
+    end else begin
+      int head;
+      head = SegWords - model_offset;
+      for (int k = 0; k < head; k++) place_word(v + k, 1'b1, model_seg, model_offset + k);
+      if (pool) begin
+        int next;
+        next = grant_seg();
+        set_link(model_seg, 1'b0, next, from);
+        hold_seg(next, v + head);
+        for (int k = head; k < w; k++) place_word(v + k, 1'b1, next, k - head);
+        model_seg = next;
+        model_offset = w - head;
+      end else begin
+        check_fixed_room(w - head);
+        set_link(model_seg, 1'b1, 0, from);
+        for (int k = head; k < w; k++) place_word(v + k, 1'b0, 0, model_fixed + k - head);
+        model_fixed   = (model_fixed + w - head) % (2 * SegWords);
+        model_in_pool = 1'b0;
+      end
+    end
+    fixed_at[vmask(v+w)] = model_fixed;
+  endfunction
+
+  // reserve side of the pool as the egress sees it in cycle c
+  function automatic void drive_pool(int c);
+    int n;
+    be_detour = '0;
+    n = 0;
+    foreach (records[i]) begin
+      if (records[i].from <= c && n < MaxDetours) begin
+        be_detour[n] = '{
+            valid: 1'b1,
+            leave: vpos_t'(records[i].leave),
+            first: seg_t'(records[i].first),
+            ret_count: fix_count_t'(records[i].ret_count)
+        };
+        n++;
+      end
+    end
+    link = '0;
+    for (int s = 0; s < NumPoolSegs; s++) begin
+      if (link_set[s] && link_from[s] <= c) begin
+        link[s] = '{set: 1'b1, ret: link_ret[s], next: seg_t'(link_next[s])};
+      end
+    end
+  endfunction
+
   function automatic void mem_write(bit sched, int v, word_t w);
     int q;
     q = queue_index(sched);
-    mem[fixed_bank(queue_t'(q), vpos_t'(v))][fixed_row(vpos_t'(v))] = w;
+    if (sched) begin
+      mem[fixed_bank(queue_t'(q), vpos_t'(v))][fixed_row(vpos_t'(v))] = w;
+    end else begin
+      if (!place_bank.exists(vmask(v))) $fatal(1, "best-effort word %0d written unplaced", v);
+      mem[place_bank[vmask(v)]][place_row[vmask(v)]] = w;
+    end
   endfunction
 
   function automatic frame_c new_frame(bit sched, int len, int rsv);
@@ -249,6 +430,7 @@ module tb_mtm_egress;
     for (int k = 1; k <= words; k++) f.data_write.push_back(s + k);
     f.last_write = s + words;
     f.rewrite = -1;
+    place_be(f.base, f.rsv, be_pool_choice, s);
     return f;
   endfunction
 
@@ -261,6 +443,14 @@ module tb_mtm_egress;
     n = (f.hdr_write < c) ? 1 : 0;
     foreach (f.data_write[k]) if (f.data_write[k] < c) n++;
     return vmask(f.base + n);
+  endfunction
+
+  // a best-effort frame not yet reserved or not yet written
+  function automatic bit be_outstanding(int c);
+    foreach (frames[0][i]) begin
+      if (frames[0][i].created > c || c <= retire_cycle(frames[0][i])) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // writes landed at the end of the previous cycle, then the reserve view of this cycle
@@ -312,6 +502,10 @@ module tb_mtm_egress;
         sched_rsv_ptr  = vpos_t'(rsv_end);
       end
     end
+
+    drive_pool(c);
+    be_idle_return = idle_return_on && model_in_pool && be_idle && (be_release == be_rsv_ptr) &&
+        !be_outstanding(c);
 
     head_status = '0;
     foreach (frames[1][i]) begin
@@ -390,6 +584,9 @@ module tb_mtm_egress;
       if (rd_cmd.en && int'(rd_cmd.bank) == watch_bank && int'(rd_cmd.row) == watch_row) begin
         watch_reads++;
       end
+      if (rd_cmd.en && int'(rd_cmd.bank) == watch2_bank && int'(rd_cmd.row) == watch2_row) begin
+        watch2_reads++;
+      end
       if (m_tvalid && !in_frame) begin
         if (race_armed && expected.size() == 0) race_order();
         in_frame = 1'b1;
@@ -398,6 +595,7 @@ module tb_mtm_egress;
         check_be_start();
       end
       check_query();
+      check_pool();
       if (race_armed && first_fit_query < 0 && query_prev && gate_status.be_fits &&
           !gate_status.be_never_fits && enable) begin
         first_fit_query = cycle - 1;
@@ -413,6 +611,63 @@ module tb_mtm_egress;
       fits_prev   = gate_status.be_fits && !gate_status.be_never_fits && enable;
     end
   end
+
+  // fixed count at the release, segment release exactly when the release passes a segment
+  // end whose link the egress saw set in the previous cycle, retire with a return link
+  task automatic check_pool();
+    bit expect_free;
+    int s;
+    if (!fixed_at.exists(int'(be_release))) begin
+      $fatal(1, "cycle %0d: release %0d not at a frame edge", cycle, be_release);
+    end
+    if (int'(be_read_evt.fixed_release) != fixed_at[int'(be_release)] % (2 * SegWords)) begin
+      $fatal(1, "cycle %0d: fixed_release %0d, want %0d at release %0d", cycle,
+             be_read_evt.fixed_release, fixed_at[int'(be_release)], be_release);
+    end
+    expect_free = 1'b0;
+    s = -1;
+    if (held.size() != 0) begin
+      s = held[0].seg;
+      expect_free = vpos_not_behind_tb(int'(be_release), held[0].origin + SegWords) &&
+          link_set[s] && (link_from[s] <= cycle - 1);
+    end
+    if (be_read_evt.seg_free != expect_free) begin
+      $fatal(1, "cycle %0d: seg_free %0b, want %0b (release %0d)", cycle, be_read_evt.seg_free,
+             expect_free, be_release);
+    end
+    if (be_read_evt.retire && !be_read_evt.seg_free) $fatal(1, "cycle %0d: lone retire", cycle);
+    if (expect_free) begin
+      if (int'(be_read_evt.seg) != s)
+        $fatal(1, "cycle %0d: seg_free %0d, want %0d", cycle, be_read_evt.seg, s);
+      if (be_read_evt.retire != link_ret[s]) begin
+        $fatal(1, "cycle %0d: retire %0b with link ret %0b", cycle, be_read_evt.retire,
+               link_ret[s]);
+      end
+      count_seg_free++;
+      void'(held.pop_front());
+      seg_held[s] = 1'b0;
+      link_set[s] = 1'b0;
+      if (link_ret[s]) begin
+        void'(records.pop_front());
+        count_retire++;
+      end
+    end
+
+    // idle return, the reserve releases the segment and retires the record
+    if (be_idle_return) begin
+      if (held.size() != 1 || held[0].seg != model_seg || records.size() != 1 ||
+          records[0].ret_count != model_fixed) begin
+        $fatal(1, "cycle %0d: idle return with %0d segments and %0d records held", cycle,
+               held.size(), records.size());
+      end
+      void'(held.pop_front());
+      void'(records.pop_front());
+      seg_held[model_seg] = 1'b0;
+      link_set[model_seg] = 1'b0;
+      model_in_pool = 1'b0;
+      count_idle_return++;
+    end
+  endtask
 
   // no query in the two cycles after a tx_start, and a fitting answer starts the frame
   task automatic check_query();
@@ -868,14 +1123,233 @@ module tb_mtm_egress;
     if (query_count - queries < 10) $fatal(1, "only %0d queries", query_count - queries);
   endtask
 
+
+  // best-effort frame of w words, in the pool when the placement rules allow it
+  function automatic frame_c plan_be_words(int s, int w, bit pool);
+    frame_c f;
+    be_pool_choice = pool;
+    f = plan_be(s, 4 * (w - 1) - int'($urandom_range(3)));
+    be_pool_choice = 1'b0;
+    return f;
+  endfunction
+
+  // frames that stay in the current pool segment until it is filled to the given offset
+  task automatic fill_pool(int target);
+    if (!model_in_pool || model_offset > target) $fatal(1, "test plan: cannot fill to %0d", target);
+    while (model_offset < target) begin
+      frame_c f;
+      int w;
+      w = target - model_offset;
+      if (w > MaxFrameWords) w = (w - MaxFrameWords >= 2) ? MaxFrameWords : w - 2;
+      f = plan_be_words(cycle + 2, w, 1'b1);
+      expect_frame(f, StartAny, 0);
+    end
+  endtask
+
+  task automatic expect_pool(int frees, int retires, bit in_pool, string what);
+    if (count_seg_free != frees || count_retire != retires || model_in_pool != in_pool) begin
+      $fatal(1, "%s: %0d segments released, %0d records retired, in pool %0b", what,
+             count_seg_free, count_retire, model_in_pool);
+    end
+  endtask
+
+  // detour, crossing into a new segment and crossing back to the fixed segment
+  task automatic test_pool_follow();
+    frame_c f;
+    int frees;
+    int retires;
+    frees = count_seg_free;
+    retires = count_retire;
+    f = plan_be_words(cycle + 2, 120, 1'b1);
+    expect_frame(f, StartAny, 0);
+    drain();
+    expect_pool(frees, retires, 1'b1, "frame in a pool segment");
+
+    fill_pool(SegWords - 40);
+    f = plan_be_words(cycle + 2, 200, 1'b1);
+    expect_frame(f, StartAny, 0);
+    drain();
+    expect_pool(frees + 1, retires, 1'b1, "frame into a new segment");
+
+    fill_pool(SegWords - 10);
+    f = plan_be_words(cycle + 2, 300, 1'b0);
+    expect_frame(f, StartAny, 0);
+    f = plan_be_words(cycle + 2, 100, 1'b0);
+    expect_frame(f, StartAny, 0);
+    drain();
+    expect_pool(frees + 2, retires + 1, 1'b0, "frame back to the fixed segment");
+  endtask
+
+  // a second detour reserved before the release has left the first one
+  task automatic test_two_detours();
+    frame_c f;
+    int frees;
+    int retires;
+    frees = count_seg_free;
+    retires = count_retire;
+    be_open_from = cycle + 100000;
+    f = plan_be_words(cycle + 2, 300, 1'b1);
+    expect_frame(f, StartAny, 0);
+    fill_pool(SegWords - 20);
+    f = plan_be_words(cycle + 2, 100, 1'b0);
+    expect_frame(f, StartAny, 0);
+    f = plan_be_words(cycle + 2, 50, 1'b0);
+    expect_frame(f, StartAny, 0);
+    f = plan_be_words(cycle + 2, 200, 1'b1);
+    expect_frame(f, StartAny, 0);
+    fill_pool(SegWords - 5);
+    f = plan_be_words(cycle + 2, 30, 1'b0);
+    expect_frame(f, StartAny, 0);
+    wait_cycles(100);
+    if (!be_detour[0].valid || !be_detour[1].valid) $fatal(1, "two detour records not held");
+    be_open_from = cycle + 5;
+    drain();
+    be_open_from = 0;
+    expect_pool(frees + 2, retires + 2, 1'b0, "two detours");
+  endtask
+
+  // a frame read into its second segment, put back for a scheduled frame and read again
+  task automatic test_pool_put_back();
+    frame_c f;
+    frame_c sched;
+    int frees;
+    int retires;
+    int c0;
+    frees = count_seg_free;
+    retires = count_retire;
+    f = plan_be_words(cycle + 2, 100, 1'b1);
+    expect_frame(f, StartAny, 0);
+    fill_pool(SegWords - 3);
+    drain();
+
+    be_open_from = cycle + 100000;
+    f = plan_be_words(cycle + 2, 60, 1'b1);
+    watch_bank = place_bank[f.base];
+    watch_row = place_row[f.base];
+    watch_reads = 0;
+    watch2_bank = place_bank[vmask(f.base+6)];
+    watch2_row = place_row[vmask(f.base+6)];
+    watch2_reads = 0;
+    wait_cycles(80);
+    if (watch2_reads != 1)
+      $fatal(1, "second segment read %0d times before the put-back", watch2_reads);
+    c0 = cycle + 3;
+    sched = plan_sched(c0, 100, 1522, 10, 0, 1'b0, 0, 0);
+    expect_frame(sched, StartAny, 0);
+    expect_frame(f, StartAny, 0);
+    wait_cycles(200);
+    be_open_from = cycle + 10;
+    drain();
+    be_open_from = 0;
+    if (watch_reads != 2 || watch2_reads != 2) begin
+      $fatal(1, "put-back read the header %0d and the second segment %0d times", watch_reads,
+             watch2_reads);
+    end
+    watch_bank  = -1;
+    watch2_bank = -1;
+    expect_pool(frees + 1, retires, 1'b1, "put-back across a segment end");
+
+    fill_pool(SegWords - 7);
+    f = plan_be_words(cycle + 2, 20, 1'b0);
+    expect_frame(f, StartAny, 0);
+    drain();
+    expect_pool(frees + 2, retires + 1, 1'b0, "return after the put-back");
+  endtask
+
+  // a frame that never fits is dropped from its first segment to its end in the next one
+  task automatic test_pool_too_long();
+    frame_c f;
+    int frees;
+    int retires;
+    int drops;
+    frees = count_seg_free;
+    retires = count_retire;
+    drops = count_too_long;
+    f = plan_be_words(cycle + 2, 40, 1'b1);
+    expect_frame(f, StartAny, 0);
+    fill_pool(SegWords - 2);
+    drain();
+
+    be_never_fits = 1'b1;
+    f = plan_be_words(cycle + 2, 300, 1'b1);
+    f.outputs = 1'b0;
+    drain();
+    be_never_fits = 1'b0;
+    if (count_too_long != drops + 1) $fatal(1, "spanning frame not dropped");
+    expect_pool(frees + 1, retires, 1'b1, "drop across a segment end");
+
+    f = plan_be_words(cycle + 2, 80, 1'b1);
+    expect_frame(f, StartAny, 0);
+    fill_pool(SegWords - 30);
+    f = plan_be_words(cycle + 2, 90, 1'b0);
+    expect_frame(f, StartAny, 0);
+    drain();
+    expect_pool(frees + 2, retires + 1, 1'b0, "return after the drop");
+  endtask
+
+  // a segment that ends with a frame stays held until the next frame sets its link
+  task automatic test_held_segment();
+    frame_c f;
+    int frees;
+    int retires;
+    frees   = count_seg_free;
+    retires = count_retire;
+    for (int i = 0; i < 2; i++) begin
+      if (!model_in_pool) begin
+        f = plan_be_words(cycle + 2, 64, 1'b1);
+        expect_frame(f, StartAny, 0);
+      end
+      fill_pool(SegWords);
+      drain();
+      wait_cycles(200);
+      expect_pool(frees + i, retires, 1'b1, "segment ending with a frame");
+      if (be_release != be_rsv_ptr) $fatal(1, "release not at the segment end");
+      f = plan_be_words(cycle + 2, 90, (i == 0));
+      expect_frame(f, StartAny, 0);
+      drain();
+    end
+    expect_pool(frees + 2, retires + 1, 1'b0, "held segments");
+  endtask
+
+  // idle queue in the pool, returned by the reserve, in a segment and at a segment end
+  task automatic test_idle_return();
+    frame_c f;
+    int frees;
+    int retires;
+    int returns;
+    frees   = count_seg_free;
+    retires = count_retire;
+    returns = count_idle_return;
+    for (int i = 0; i < 2; i++) begin
+      f = plan_be_words(cycle + 2, 150, 1'b1);
+      expect_frame(f, StartAny, 0);
+      if (i == 1) fill_pool(SegWords);
+      drain();
+      idle_return_on = 1'b1;
+      wait_cycles(10);
+      idle_return_on = 1'b0;
+      wait_cycles(20);
+      if (count_idle_return != returns + i + 1) $fatal(1, "no idle return");
+      f = plan_be_words(cycle + 2, 100, 1'b0);
+      expect_frame(f, StartAny, 0);
+      drain();
+    end
+    expect_pool(frees, retires, 1'b0, "idle return");
+  endtask
+
   initial begin
     watch_bank = -1;
+    watch2_bank = -1;
     be_open_from = 0;
     last_tx_start = -100;
     next_base[0] = 0;
     next_base[1] = 0;
     rsv_end_q[0] = 0;
     rsv_end_q[1] = 0;
+    fixed_at[0] = 0;
+    be_detour = '0;
+    link = '0;
+    be_idle_return = 1'b0;
     repeat (5) @(posedge clk_i);
     #2;
     rst_ni = 1'b1;
@@ -896,6 +1370,12 @@ module tb_mtm_egress;
     test_slow_underrun();
     test_query();
     test_reopen_race();
+    test_pool_follow();
+    test_two_detours();
+    test_pool_put_back();
+    test_pool_too_long();
+    test_held_segment();
+    test_idle_return();
 
     if (count_underrun != model_underrun) begin
       $fatal(1, "underrun counted %0d, port-terms model %0d", count_underrun, model_underrun);
@@ -906,6 +1386,11 @@ module tb_mtm_egress;
       $fatal(1, "release %0d/%0d behind rsv_ptr %0d/%0d at the end", be_release, sched_release,
              be_rsv_ptr, sched_rsv_ptr);
     end
+    if (held.size() != 0 || records.size() != 0) begin
+      $fatal(1, "%0d segments and %0d records held at the end", held.size(), records.size());
+    end
+    $display("pool: %0d segments released, %0d records retired, %0d idle returns, %0d records",
+             count_seg_free, count_retire, count_idle_return, max_records);
     $display("frames out %0d, underrun %0d, ct_skipped %0d, ct_errored %0d, too_long %0d",
              count_frame_out, count_underrun, count_ct_skipped, count_ct_errored, count_too_long);
     $display("PASS");
