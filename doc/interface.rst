@@ -1146,8 +1146,9 @@ is 0 after reset. ``POOL_STATUS`` shows the current number of segments in
 use.
 
 A value of cycle t is included in a watermark read whose setup phase is in
-cycle t + 2 or later, so a peak that lasts one cycle is caught. A
-``POOL_STATUS`` read returns the value of the cycle before its setup phase.
+cycle t + 2 or later, and in no earlier read, so a peak that lasts one cycle
+is caught. A ``POOL_STATUS`` read returns the value of the cycle before its
+setup phase.
 
 Any write to a watermark restarts it. A write whose access phase completes in
 cycle W sets the watermark to the value of cycle W - 1 and discards the older
