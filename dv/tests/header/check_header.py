@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Compare the register addresses, named fields and reset values of sw/mtm_regs.h with the tables
-of doc/interface.rst."""
+"""Compare the register addresses, named fields, reset values and counter indices of sw/mtm_regs.h
+with the tables of doc/interface.rst."""
 import re
 import subprocess
 import sys
@@ -49,23 +49,29 @@ FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([A-Z][A-Z0-9_]*)\b")
 def table_rows(text, first_header):
     """Yield the cells of every row of the list tables whose first column header is given."""
     for block in re.split(r"\n\.\. list-table::", text)[1:]:
+        block = re.split(r"\n\n(?=\S)", block)[0]
         rows = re.split(r"\n   \* - ", block)
-        if len(rows) < 2 or not rows[1].startswith(first_header):
+        if len(rows) < 2 or re.split(r"\n     -", rows[1])[0].strip() != first_header:
             continue
         for row in rows[2:]:
-            cells = [" ".join(c.split()) for c in re.split(r"\n     - ", row)]
+            cells = [" ".join(c.split()) for c in re.split(r"\n     -(?: |$|(?=\n))", row)]
             if len(cells) >= 2:
                 cells[0] = cells[0].split()[0]
                 yield cells
 
 
-def header_values(exprs):
-    """Evaluate header expressions, None for an expression whose macro is not defined."""
+def header_values(exprs, constants=()):
+    """Evaluate header expressions, None for an expression whose macro is not defined. Enum
+    constants cannot be tested by the preprocessor, so they are evaluated only when listed in
+    constants."""
     source = '#include <stdio.h>\n#include "mtm_regs.h"\nint main(void) {\n'
     for expr in exprs:
         macro = expr.split("(")[0]
-        source += f'#ifdef {macro}\n  printf("%u\\n", (unsigned)({expr}));\n'
-        source += f'#else\n  printf("-\\n");\n#endif\n'
+        if expr in constants:
+            source += f'  printf("%u\\n", (unsigned)({expr}));\n'
+        else:
+            source += f'#ifdef {macro}\n  printf("%u\\n", (unsigned)({expr}));\n'
+            source += f'#else\n  printf("-\\n");\n#endif\n'
     source += "  return 0;\n}\n"
     with tempfile.TemporaryDirectory() as tmp:
         src = Path(tmp) / "values.c"
@@ -96,6 +102,14 @@ def local_checks(rows):
                 yield f"{base}.{field} shift", f"MTM_{base}_{field}_SHIFT", int(low)
 
 
+def counter_checks(text):
+    """Yield (what, enum constant, index) from the counter index table."""
+    for cells in table_rows(text, "i"):
+        for prefix, name in zip(("MTM_ING_", "MTM_EGR_"), cells[1:3]):
+            if name:
+                yield f"counter {name}", prefix + name.upper(), int(cells[0])
+
+
 def main():
     text = (ROOT / "doc" / "interface.rst").read_text()
     spec = {}
@@ -115,7 +129,26 @@ def main():
         print(f"register {name} of the specification has no header check")
         errors += 1
     fields = list(local_checks(local_rows))
-    values = header_values([e for _, _, e in wanted] + [e for _, e, _ in fields])
+
+    # counter indices, both ways
+    counters = list(counter_checks(text))
+    if not counters:
+        print("counter index table not found in the specification")
+        errors += 1
+    header = (ROOT / "sw" / "mtm_regs.h").read_text()
+    enums = set()
+    for block in re.findall(r"enum mtm_(?:ing|egr)_counter \{(.*?)\}", header, re.S):
+        enums |= set(re.findall(r"\b(MTM_(?:ING|EGR)_\w+)\s*=", block))
+    for name in sorted(enums - {c for _, c, _ in counters}):
+        print(f"{name} of the header is not in the counter index table")
+        errors += 1
+    for what, name, _ in counters:
+        if name not in enums:
+            print(f"{what}: {name} is not in the header's counter enums")
+            errors += 1
+    fields += [c for c in counters if c[1] in enums]
+
+    values = header_values([e for _, _, e in wanted] + [e for _, e, _ in fields], enums)
     for (kind, name, expr), value in zip(wanted, values):
         if value is None:
             print(f"{name}: {expr} is not defined in the header")
@@ -130,7 +163,7 @@ def main():
         elif value != expected:
             print(f"{what}: specification 0x{expected:08X}, header {expr} = 0x{value:08X}")
             errors += 1
-    print(f"{len(wanted)} registers and {len(fields)} field and reset values compared, "
+    print(f"{len(wanted)} registers and {len(fields)} field, reset and counter values compared, "
           f"{errors} mismatches")
     print("PASS" if errors == 0 else "FAIL")
     return 1 if errors else 0
