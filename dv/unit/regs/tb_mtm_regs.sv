@@ -203,6 +203,42 @@ module tb_mtm_regs;
     return ApbAddrW'(32'h8000 + 32'h400 * port + offset);
   endfunction
 
+  // counter index table of the specification, by event name
+  function automatic ing_evt_t ing_event_at(int unsigned index);
+    ing_evt_t event_bits = '0;
+    case (index)
+      0: event_bits.reset_discard = 1'b1;
+      1: event_bits.truncated = 1'b1;
+      2: event_bits.ring_drop = 1'b1;
+      3: event_bits.pool_full = 1'b1;
+      4: event_bits.be_full = 1'b1;
+      5: event_bits.sched_full = 1'b1;
+      6: event_bits.bad_stream = 1'b1;
+      7: event_bits.bad_dest = 1'b1;
+      8: event_bits.bad_tkeep = 1'b1;
+      9: event_bits.oversize = 1'b1;
+      10: event_bits.runt = 1'b1;
+      11: event_bits.fcs_error = 1'b1;
+      12: event_bits.staging_full = 1'b1;
+      13: event_bits.frame_in = 1'b1;
+      default: $fatal(1, "no ingress counter at index %0d", index);
+    endcase
+    return event_bits;
+  endfunction
+
+  function automatic egr_evt_t egr_event_at(int unsigned index);
+    egr_evt_t event_bits = '0;
+    case (index)
+      0: event_bits.too_long = 1'b1;
+      1: event_bits.underrun = 1'b1;
+      2: event_bits.ct_skipped = 1'b1;
+      3: event_bits.ct_errored = 1'b1;
+      4: event_bits.frame_out = 1'b1;
+      default: $fatal(1, "no egress counter at index %0d", index);
+    endcase
+    return event_bits;
+  endfunction
+
   task automatic pulse_ing(input int unsigned port, input int unsigned index,
                            input int unsigned count);
     repeat (count) begin
@@ -503,6 +539,28 @@ module tb_mtm_regs;
     expect_read(ing_count_addr(1, 13), 32'd0);
     pulse_ing(1, 13, 1);
     expect_read(ing_count_addr(1, 13), 32'd1);
+
+    // every event counts at its index of the table
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) begin
+      repeat (i + 1) begin
+        @(negedge clk);
+        ing_evt[5] = ing_event_at(i);
+        @(negedge clk);
+        ing_evt[5] = '0;
+      end
+    end
+    for (int unsigned i = 0; i < $bits(egr_evt_t); i++) begin
+      repeat (i + 1) begin
+        @(negedge clk);
+        egr_evt[5] = egr_event_at(i);
+        @(negedge clk);
+        egr_evt[5] = '0;
+      end
+    end
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) expect_read(ing_count_addr(5, i), i + 1);
+    for (int unsigned i = 0; i < $bits(egr_evt_t); i++) expect_read(egr_count_addr(5, i), i + 1);
+    expect_read(ing_count_addr(4, 0), '0);
+    expect_read(ing_count_addr(6, 13), '0);
 
     // saturation on the narrow counter
     repeat ((1 << SmallWidth) + 3) begin
