@@ -462,6 +462,48 @@ is presented in cycle s goes before every scheduled frame that was not yet
 waiting with its gate open in cycle s - 2. A query presented in a cycle in
 which a scheduled frame waits with its gate open is void.
 
+Best-effort reads from the pool
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The egress finds every best-effort word through the placement of Pool
+segments and detours. In the fixed segment it leaves for the pool at the leave
+vpos of the oldest detour record that is not behind its read position, and
+reads that record's segment from word 0. At the end of a pool segment it
+follows the segment's continuation, to word 0 of the next pool segment or to
+the return offset of the fixed segment. A continuation can still be open only
+when the frontier stands at the segment end, and the egress then waits until
+it is set. A best-effort frame that is put back for a scheduled frame, or
+dropped as too long, may span two segments. The egress then resumes at the
+frame's header or at its end, in whichever segment holds that word. Scheduled
+queues never leave their fixed segment.
+
+The egress reports the release of each best-effort queue to the reserve and
+the pool. These outputs are registered and change in the same cycle as the
+best-effort release position.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``seg_free``, ``seg``
+     - pool segment ``seg`` is released, because the release position has
+       passed its last word and its continuation is set. A segment held at its
+       end is released one cycle after its continuation is first seen set.
+   * - ``retire``
+     - asserted with ``seg_free`` when the continuation returns to the fixed
+       segment
+   * - ``fixed_release``
+     - the fixed count at the release position while it is in the fixed
+       segment, or the return count of its detour while it is in the pool
+   * - ``be_idle``
+     - no best-effort frame is being read or waits at the egress, and the
+       read position equals the release position
+
+After an idle-queue return the egress reads and releases the queue in its
+fixed segment, with the release position at offset return count, and reports
+no release for the returned segment.
+
 Scheduled frames
 ^^^^^^^^^^^^^^^^
 
