@@ -670,9 +670,9 @@ c + 1 is 1 if and only if all of these hold:
 * max(t, F, Tg(c - 2) + 17 + floor(R(c - 1) x 4097 / 4096)) + G(L) <= X, in
   ns, where X is the next close after t (below) and G(L) the guarded wire time.
 
-The guarded wire time is G(L) = V + floor(V / 4096) with V = W(L) + 24 ns, that
-is G(L) = 8 x (L + 23) + floor((L + 23) / 512) ns. The longest frame has
-G(1522) = 12,363 ns. Frames on the wire gives the reasons for each term.
+The guarded wire time is G(L) = W(L) + 32 ns = 8 x (L + 24) ns. The longest
+frame has G(1522) = 12,368 ns. Frames on the wire gives the reasons for each
+term.
 
 The next close X is the start of the first entry with a closed best-effort gate
 after the entry in force at t, walking the active list cyclically. A close that
@@ -695,9 +695,9 @@ cycle (17.25 ns) rounded up to whole nanoseconds. The first cycle whose gate
 time is in the longest window has a gate time at most 17 ns past the window's
 start, so a frame with ``be_never_fits`` at 0 fits in that cycle when the wire
 is free (F at most t and R(c - 1) = 0), no step is near and no waiting list is
-counted. The egress therefore
-never waits forever for a frame that is not dropped. When ``be_fits`` and
-``be_never_fits`` are both 1, the egress drops the frame.
+counted. The egress therefore never waits forever for a frame that is not
+dropped. When ``be_fits`` and ``be_never_fits`` are both 1, the egress drops the
+frame.
 
 The longest window is the longest run of consecutive open entries, wrapping
 from the last entry to entry 0. It saturates at 65,535 ns, so a run of
@@ -729,7 +729,7 @@ Slower rates are covered down to the smallest ordinary advance (3584), because
 a slow time input only makes frames end earlier in gate time. Two 100 ppm clocks
 (+-200 ppm, an average advance of 3999.2 to 4000.8) lie inside this range. In
 the range, a best-effort frame started in cycle c + 2 on a fit ends in gate time
-at least 6 ns before X. This assumes that no frame starts in cycles c - 1 to
+at least 11 ns before X. This assumes that no frame starts in cycles c - 1 to
 c + 1, and that the MAC takes the first beat in cycle c + 2 or within one cycle
 after the frame before it has left the wire.
 
@@ -739,18 +739,20 @@ The terms of the judgement give that bound:
   the factor 4097/4096 converts it to gate time at the fastest rate,
 * the 17 ns carry R from the start of cycle c - 1 back to the gate time of cycle
   c - 2, one advance of at most 15.63 ns and the fraction of the time input,
-* G(L) adds to W(L) its share of 2\ :sup:`-12` and 24 ns for the fraction of the
-  time input (1 ns), the cycle in which the MAC may take the first beat after
-  the wire has become free (15.63 ns), rounding and 6 ns to spare,
+* the 32 ns of G(L) cover the share of 2\ :sup:`-12` of W(L) (at most 4.1 ns
+  for any length), the fraction of the time input (1 ns), the cycle in which
+  the MAC may take the first beat after the wire has become free (15.63 ns),
+  rounding and 11 ns to spare,
 * F keeps the nominal count in gate time, so no frame is admitted that the
   nominal count alone would refuse.
 
-Beyond the range the same rule applies, and a frame can end after X by up to
-the rate in excess of 2\ :sup:`-12` times R + W(L), less the 6 ns to spare. At
-+0.1% (an advance of 4004), a 1522-byte frame on an idle wire still ends about
-14 ns before X, but a frame chained behind another one of that length can end
-after it. Steps are not rate. An advance outside 3584 to 4416 is a step (see
-Gate time), which the margin does not cover.
+Beyond the range the same rule applies. With the time input running fast by a
+fraction e, a frame can then end after X by up to
+(e - 2\ :sup:`-12`) x R + e x W(L) - 15 ns. At +0.1% (an advance of 4004,
+e = 0.001), a 1522-byte frame on an idle wire still ends at least 3 ns before
+X, but a frame chained behind another one of that length can end up to about
+6 ns after it. Steps are not rate. An advance outside 3584 to 4416 is a step
+(see Gate time), which the margin does not cover.
 
 A frame is judged once, in the timeline in force at its start. A frame that is
 on the wire when a step reaches the gate, or when ENABLE changes from 0 to 1,
@@ -771,14 +773,13 @@ is answered after 3 cycles. The response never waits for steps.
 Let r be the cycle of the response and M the largest time input of cycles
 r - 66 to r - 2. The commit is refused with BASE_PAST unless
 B >= M + 25,000 ns. The figure covers two guarded wire times of the longest
-frame (2 x 12,363 ns = 24,726 ns), so it holds within the rate range of Frames
+frame (2 x 12,368 ns = 24,736 ns), so it holds within the rate range of Frames
 on the wire as well. A query answered up to cycle r + 1 does not count the
 waiting list. It judges a frame that starts by gate time M and follows at most
-one frame still on the wire, so the frame ends before M + 24,726 ns and leaves
-the wire before the handover. M also bounds every time
-input that a step still on its way to the gate can carry. Such a step is
-resolved without the waiting list and lands before H, where the executor meets
-the handover as usual.
+one frame still on the wire, so the frame ends before M + 24,736 ns and leaves
+the wire before the handover. M also bounds every time input that a step still
+on its way to the gate can carry. Such a step is resolved without the waiting
+list and lands before H, where the executor meets the handover as usual.
 
 A refused list leaves the state as it was and sets STATUS.REFUSED with its
 causes. An accepted list is pending from cycle r, with handover time H = B. The

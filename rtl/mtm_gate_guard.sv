@@ -56,6 +56,9 @@ module mtm_gate_guard
 
   localparam room_t RoomFar = '1;
   localparam busy_t BusyFar = '1;
+  localparam line_t LineFar = '1;
+  localparam line_t LineFloor = line_t'(LineFloorNs << LineFracW);
+  localparam logic [LineW:0] LineLow = (LineW + 1)'(LineFloor) + (LineW + 1)'(LineDrain);
   localparam lag_t AdvanceLow = lag_t'(AdvanceMin >> FracW);
   localparam lag_t AdvanceHigh = lag_t'((AdvanceMax >> FracW) + 1);
 
@@ -66,6 +69,7 @@ module mtm_gate_guard
   lag_t lag_q;
   lag_t advance_q;
   busy_t busy_q;
+  line_t line_q;
   gate_status_t status_q;
 
   logic cur_distant;
@@ -77,8 +81,10 @@ module mtm_gate_guard
   room_t room_cur;
   room_t room_handover;
   room_t room_handover_start;
-  busy_t reach;
   logic [RoomW:0] left;
+  logic [RoomW:0] left_busy;
+  logic [RoomW:0] left_line;
+  logic [RoomW:0] left_lag;
   logic blank;
   logic wire_step;
   close_t wire_len;
@@ -87,6 +93,26 @@ module mtm_gate_guard
   logic [BusyW:0] busy_drain;
   logic drained;
   logic advance_ordinary;
+  span_t tx_span;
+  logic [LineW:0] line_sum;
+  logic [LineW:0] line_diff;
+  line_t line_d;
+  busy_t line_busy;
+  logic busy_over_line;
+  logic busy_over_lag;
+  logic line_over_lag;
+
+  // the concatenations of wire_len and line_add stand for these products
+  if ((ByteNs != (1 << ByteShift)) ||
+      (((1 << (SpanW + LineLowShift)) + (1 << LineLowShift)) !=
+       (ByteNs * ((1 << RateShift) + 1) * (1 << (LineFracW - RateShift))))) begin : g_scale_check
+    $error("line count scale does not match the shifts");
+  end
+
+  if ((LineDrain * 1000) != (15_625 * ((1 << RateShift) + 1) * (1 << (LineFracW - RateShift))))
+  begin : g_drain_check
+    $error("line count drain is not 15.625 ns");
+  end
 
   // room from the gate time to a close, clamped at both ends
   function automatic room_t room_to(gate_ns_t stop, close_t gap, gate_ns_t now);
@@ -163,9 +189,27 @@ module mtm_gate_guard
   assign distant = use_handover ? close_q.handover_distant : close_q.cur_distant;
   assign room = use_handover ? close_q.handover_room : close_q.cur_room;
 
-  // room before the close, counted from the later of the gate time and the end of the busy time
-  assign reach = (busy_q > busy_t'(lag_q)) ? busy_q : busy_t'(lag_q);
-  assign left = {1'b0, room} - (RoomW + 1)'(reach);
+  // Room before the close, counted from the latest of the gate time and the two busy counts. The
+  // room is taken from each of the three side by side and the comparisons only pick one, so the
+  // stage is no deeper than with one busy count.
+  assign line_busy = busy_t'(line_q >> LineFracW);
+  assign busy_over_line = busy_q >= line_busy;
+  assign busy_over_lag = busy_q > busy_t'(lag_q);
+  assign line_over_lag = line_busy > busy_t'(lag_q);
+  assign left_busy = {1'b0, room} - (RoomW + 1)'(busy_q);
+  assign left_line = {1'b0, room} - (RoomW + 1)'(line_busy);
+  assign left_lag = {1'b0, room} - (RoomW + 1)'(lag_q);
+
+  always_comb begin
+    if (busy_over_line && busy_over_lag) begin
+      left = left_busy;
+    end else if (!busy_over_line && line_over_lag) begin
+      left = left_line;
+    end else begin
+      left = left_lag;
+    end
+  end
+
   // hold be_fits low while the gate time and the wire busy time straddle a step
   assign blank = |(tb_i.mark[TapPrev-1:TapGuard] & tb_i.valid[TapPrev-1:TapGuard]);
 
@@ -192,7 +236,8 @@ module mtm_gate_guard
   // Wire model, kept as the busy time left after the previous gate time. A step carries it over
   // unchanged, an ordinary cycle drains it by the advance. It saturates at BusyFar.
   assign wire_step = tb_i.mark[TapGate] && tb_i.valid[TapPrev];
-  assign wire_len = tx_start_i.valid ? wire_ns(tx_start_i.len_bytes) : '0;
+  assign tx_span = span_t'(tx_start_i.len_bytes) + span_t'(OverheadBytes);
+  assign wire_len = tx_start_i.valid ? close_t'({tx_span, ByteShift'(0)}) : '0;
   assign wire_delta = $signed({1'b0, wire_len}) - $signed((CloseW + 1)'(advance_q));
   assign busy_carry = {1'b0, busy_q} + (BusyW + 1)'(wire_len);
   assign busy_drain = {1'b0, busy_q} + (BusyW + 1)'(wire_delta);
@@ -213,6 +258,30 @@ module mtm_gate_guard
     end
   end
 
+  // Line-rate count of the wire, drained by the block clock whatever the time input does. It
+  // rests at LineFloor, 17 ns for one advance and the fraction of the time input, so that its
+  // nanosecond part is a busy time after the previous gate time like busy_q.
+  assign line_sum  = {1'b0, line_q} + (LineW + 1)'(tx_start_i.valid ? line_add(tx_span) : '0);
+  assign line_diff = line_sum - (LineW + 1)'(LineDrain);
+
+  always_comb begin
+    if (line_sum < LineLow) begin
+      line_d = LineFloor;
+    end else if (line_diff[LineW]) begin
+      line_d = LineFar;
+    end else begin
+      line_d = line_diff[LineW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= LineFloor;
+    end else begin
+      line_q <= line_d;
+    end
+  end
+
   // status
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,12 +290,12 @@ module mtm_gate_guard
       status_q.sched_open <= !enable_i || !stage_q[0].valid || stage_q[0].gates.sched;
       status_q.be_open <= !enable_i || !stage_q[0].valid || stage_q[0].gates.be;
       status_q.be_fits <= query_i.valid && (!enable_i || (slack_q.be_open && !slack_q.blank &&
-                                             (wire_ns(
+                                             (guard_ns(
           query_i.len_bytes
       ) <= slack_q.slack)));
       // the margin covers the largest advance of one cycle, so that a frame that is not refused
       // fits from the first cycle of the longest window
-      status_q.be_never_fits <= query_i.valid && enable_i && slack_q.valid && (({1'b0, wire_ns(
+      status_q.be_never_fits <= query_i.valid && enable_i && slack_q.valid && (({1'b0, guard_ns(
           query_i.len_bytes
       )} + (CloseW + 1)'(FitMarginNs)) > {1'b0, info_i[slack_q.list].window});
     end
@@ -240,6 +309,9 @@ module mtm_gate_guard
   `MTM_ASSERT(AdvanceOrdinary, tb_i.valid[TapPrev] && !tb_i.mark[TapGate] |-> advance_ordinary)
   `MTM_ASSERT(GateTimeCopy, gate_ns_q == tb_i.ns[TapGate])
   `MTM_ASSERT(BusyBelowLimit, busy_q != BusyFar)
+  `MTM_ASSERT(LineBelowLimit, line_q != LineFar)
+  `MTM_ASSERT(LineAboveFloor, line_q >= LineFloor)
+  `MTM_COVER(LineAboveBusy, !busy_over_line && line_over_lag)
   `MTM_COVER(CloseFromHandover, use_handover)
 
 endmodule

@@ -52,6 +52,18 @@ package mtm_gate_pkg;
   localparam int unsigned RoomW = BusyW + 1;
   localparam int unsigned LagW = 8;
 
+  // Line-rate count of the wire in 1/32768 ns, every term scaled by 4097/4096 so that it reads
+  // as gate time at the fastest rate covered. The drain is 15.625 ns a cycle.
+  localparam int unsigned RateShift = 12;
+  localparam int unsigned LineFracW = 15;
+  localparam int unsigned LineW = 32;
+  localparam int unsigned LineDrain = 512_125;
+  localparam int unsigned LineFloorNs = 17;
+  localparam int unsigned GuardBytes = OverheadBytes + 4;
+  localparam int unsigned SpanW = LenW + 1;
+  localparam int unsigned ByteShift = 3;
+  localparam int unsigned LineLowShift = 6;
+
   // register window of one port, word offsets
   localparam int unsigned RegWindowW = 10;
   localparam int unsigned RegBaseLo = 'h100;
@@ -78,6 +90,8 @@ package mtm_gate_pkg;
   typedef logic [BusyW-1:0] busy_t;
   typedef logic [RoomW-1:0] room_t;
   typedef logic [LagW-1:0] lag_t;
+  typedef logic [LineW-1:0] line_t;
+  typedef logic [SpanW-1:0] span_t;
 
   localparam close_t CloseFar = '1;
 
@@ -155,9 +169,15 @@ package mtm_gate_pkg;
     return close_t'(sum);
   endfunction
 
-  // wire time of a frame with preamble and gap
-  function automatic logic [CloseW-1:0] wire_ns(len_t len_bytes);
-    return CloseW'((int'(len_bytes) + OverheadBytes) * ByteNs);
+  // Guarded wire time, W(L) + 32 ns. The 32 ns cover the 2^-12 share of any W(L) (at most 4.1 ns),
+  // the fraction of the time input and one cycle of the MAC.
+  function automatic close_t guard_ns(len_t len_bytes);
+    return close_t'((int'(len_bytes) + GuardBytes) * ByteNs);
+  endfunction
+
+  // wire time on the line count from the span L + 20, 262208 (L + 20) = (L + 20) (2^18 + 2^6)
+  function automatic line_t line_add(span_t span);
+    return line_t'({span, span, LineLowShift'(0)});
   endfunction
 
 endpackage

@@ -10,6 +10,8 @@ module tb_mtm_gate;
   localparam int StepHigh = 4416;
   localparam longint unsigned BaseMargin = 25_000;
   localparam longint unsigned FitMargin = 18;
+  localparam longint unsigned GuardNs = 32;
+  localparam longint unsigned LineFloor = 17;
   localparam int MaxCycles = 1_600_000;
   localparam longint unsigned Never = 64'hFFFF_FFFF_FFFF_FFFF;
 
@@ -89,6 +91,10 @@ module tb_mtm_gate;
   int adv_hold = 0;
   int adv_force = -1;
   int adv_lock = -1;
+  // a rate given as rate_num / rate_den of an advance per cycle, spread evenly
+  longint rate_num = 0;
+  longint rate_den = 0;
+  longint rate_acc = 0;
   int last_step = 0;
   int steps_done = 0;
 
@@ -133,9 +139,15 @@ module tb_mtm_gate;
         adv_hold = 8 + int'($urandom % 56);
       end
       adv_hold--;
-      if (adv_force >= 0) next = hist[cyc] + 72'(adv_force);
-      else if (adv_lock >= 0) next = hist[cyc] + 72'(adv_lock);
-      else next = hist[cyc] + 72'(adv);
+      if (adv_force >= 0) begin
+        next = hist[cyc] + 72'(adv_force);
+      end else if (rate_den > 0) begin
+        rate_acc += rate_num;
+        next = hist[cyc] + 72'(rate_acc / rate_den);
+        rate_acc = rate_acc % rate_den;
+      end else if (adv_lock >= 0) begin
+        next = hist[cyc] + 72'(adv_lock);
+      end else next = hist[cyc] + 72'(adv);
       adv_force = -1;
     end
     hist[cyc+1] = next;
@@ -150,6 +162,8 @@ module tb_mtm_gate;
   int list_at[MaxCycles];
   int pend_at[MaxCycles];
   longint unsigned wire_at[MaxCycles];
+  // wire time left at the start of each cycle on the line-rate count, in 1/8 ns
+  longint unsigned line8_at[MaxCycles];
   bit en_model = 1'b0;
   int handovers = 0;
   int schedule_cycles = 0;
@@ -241,6 +255,22 @@ module tb_mtm_gate;
   function automatic longint unsigned wire_of(int len);
     longint unsigned bytes = longint'(len) + 64'd20;
     return bytes * 8;
+  endfunction
+
+  // guarded wire time W(L) + 32 ns
+  function automatic longint unsigned guard_of(int len);
+    return wire_of(len) + GuardNs;
+  endfunction
+
+  // Time the guard band counts a query of cycle c from: the latest of its gate time, the end of
+  // the nominal busy time and the line-rate count seen from the gate time of cycle c - 2.
+  function automatic longint unsigned reach_of(int c);
+    longint unsigned r;
+    longint unsigned line;
+    r = gate_ns(c + 2);
+    if (wire_at[c-1] > r) r = wire_at[c-1];
+    line = gate_ns(c - 2) + LineFloor + line8_at[c-1] * 4097 / 32768;
+    return (line > r) ? line : r;
   endfunction
 
   // list in force at each gate cycle, computed three cycles ahead of the checks
@@ -471,6 +501,66 @@ module tb_mtm_gate;
   int focus_len = 0;
   int first_fits = 0;
   int resolve_worst = 0;
+  int line_decides = 0;
+
+  // Frames on the wire at line rate, in thousandths of a cycle: a frame taken in cycle y starts at
+  // 1000 y or at the end of the frame before it and lasts 64 W(L).
+  typedef struct {
+    longint stop;
+    longint unsigned close;
+    int start;
+    int len;
+  } on_wire_t;
+  longint wire_free = 0;
+  bit rate_check = 1'b0;
+  on_wire_t on_wire[$];
+  int wire_checked = 0;
+  int wire_phase = 0;
+  longint wire_worst = 0;
+
+  // rate scenario: queries sized to the limit, with an idle wire, behind a frame about to end or
+  // behind any number of frames
+  bit rate_mode = 1'b0;
+  int rate_blank = 0;
+  int rate_late = -1;
+  int rate_len = 0;
+  bit at_limit[MaxCycles];
+  bit chained[MaxCycles];
+  int policy_of[MaxCycles];
+  int limit_single = 0;
+  int limit_chained = 0;
+  int limit_late = 0;
+
+  function automatic gate_query_t rate_query_for(int c);
+    gate_query_t q;
+    longint unsigned t;
+    longint unsigned close;
+    longint unsigned reach;
+    int policy;
+    int lmax;
+    bit busy;
+    q = '0;
+    at_limit[c] = 1'b0;
+    chained[c] = 1'b0;
+    t = gate_ns(c + 2);
+    if (act_id < 0 || pend_id >= 0 || !be_at(lists[act_id], t)) return q;
+    policy = int'(((t - lists[act_id].base) / lists[act_id].cycle) % 3);
+    policy_of[c] = policy;
+    busy = (wire_at[c-1] > t) || (line8_at[c-1] != 0);
+    if (policy == 0 && busy) return q;
+    if (policy == 1 && line8_at[c-1] > 8 * 200) return q;
+    close = next_close(act_id, -1, t);
+    reach = reach_of(c);
+    lmax  = 1522;
+    if (close != Never) begin
+      while (lmax >= 64 && reach + guard_of(lmax) > close) lmax--;
+    end
+    if (lmax < 64) return q;
+    at_limit[c] = lmax < 1522;
+    chained[c] = busy;
+    q = '{valid: 1'b1, len_bytes: 11'((lmax < 1522) ? lmax : 64 + int'($urandom % 1459))};
+    return q;
+  endfunction
 
   always @(posedge clk) begin
     int k;
@@ -496,10 +586,10 @@ module tb_mtm_gate;
         bit exp_fits;
         bit exp_never;
         int x;
-        longint unsigned wire_len;
+        longint unsigned guard_len;
         bit blank;
         x = k + 1;
-        wire_len = wire_of(int'(query_prev.len_bytes));
+        guard_len = guard_of(int'(query_prev.len_bytes));
         blank = gate_step(k - 2) || gate_step(k - 1) || gate_step(k) || gate_step(k + 1);
         exp_never = 1'b0;
         if (!query_prev.valid) begin
@@ -516,13 +606,15 @@ module tb_mtm_gate;
           open_now = (list_at[x] < 0) || be_at(lists[list_at[x]], t);
           counted = (pend_at[x] >= 0 && counts(lists[pend_at[x]], k - 1)) ? pend_at[x] : -1;
           close = next_close(list_at[x], counted, t);
-          start = (wire_at[k-2] > t) ? wire_at[k-2] : t;
-          exp_fits = open_now && !blank && ((close == Never) || (start + wire_len <= close));
+          start = reach_of(k - 1);
+          exp_fits = open_now && !blank && ((close == Never) || (start + guard_len <= close));
+          if (exp_fits && close != Never && start > t && start > wire_at[k-2]) line_decides++;
           // a frame that is not refused fits from the first cycle of the longest window
           if (open_now && !blank && list_at[x] >= 0 && list_at[x-1] == list_at[x] &&
               counted < 0 && !be_at(
                   lists[list_at[x]], gate_ns(x - 1)
-              ) && wire_at[k-2] <= t && !(wire_len + FitMargin > longint'(longest_window(
+              ) && wire_at[k-2] <= t && line8_at[k-2] == 0 &&
+                  !(guard_len + FitMargin > longint'(longest_window(
                   lists[list_at[x]]
               )))) begin
             int idx;
@@ -538,7 +630,7 @@ module tb_mtm_gate;
             end
           end
           exp_never = (list_at[x] >= 0) &&
-              (wire_len + FitMargin > longint'(longest_window(lists[list_at[x]])));
+              (guard_len + FitMargin > longint'(longest_window(lists[list_at[x]])));
         end
         if (status.be_fits !== exp_fits || status.be_never_fits !== exp_never) begin
           $fatal(1, "cycle %0d len %0d: fits %b never %b, expected %b %b", k, query_prev.len_bytes,
@@ -553,6 +645,52 @@ module tb_mtm_gate;
     // enable as seen by the status of the next cycle
     if (rsp.ready && !rsp.error && req.write && (int'(req.addr) == 'h8000 + OffControl)) begin
       en_model = req.wdata[0];
+    end
+
+    // line-rate count of the wire
+    line8_at[k+1] = line8_at[k] + (tx.valid ? 64 * (longint'(tx.len_bytes) + 20) : 0);
+    line8_at[k+1] = (line8_at[k+1] > 125) ? line8_at[k+1] - 125 : 0;
+
+    // Frames on the wire in gate time through the advances actually applied. The end of a frame
+    // is checked once the time input of its last cycle is known.
+    if (tx.valid) begin
+      longint from;
+      from = (wire_free > longint'(k) * 1000) ? wire_free : longint'(k) * 1000;
+      wire_free = from + 64 * longint'(wire_of(int'(tx.len_bytes)));
+      if (rate_check && tx.cls == ClassBestEffort && en_model && list_at[k] >= 0) begin
+        longint unsigned close;
+        close = next_close(list_at[k], -1, gate_ns(k));
+        if (close != Never) begin
+          on_wire.push_back('{stop: wire_free, close: close, start: k, len: int'(tx.len_bytes)
+                            });
+        end
+      end
+    end
+    while (on_wire.size() > 0 && on_wire[0].stop / 1000 - Delay + 1 <= k) begin
+      on_wire_t frame;
+      int last;
+      longint part;
+      longint over;
+      logic [71:0] time_last;
+      logic [71:0] time_next;
+      frame = on_wire.pop_front();
+      last  = int'(frame.stop / 1000);
+      part  = frame.stop % 1000;
+      for (int y = frame.start; y <= last + 1; y++) begin
+        if (gate_step(y))
+          $fatal(1, "step while the frame of cycle %0d is on the wire", frame.start);
+      end
+      // gate time at the end less the close, in 1/256000 ns
+      time_last = hist[last-Delay];
+      time_next = hist[last-Delay+1];
+      over = longint'(time_last - {frame.close, 8'h0}) * 1000 + part * longint'(time_next - time_last);
+      if (over > 0) begin
+        $fatal(1, "frame of %0d bytes taken in cycle %0d ends %0.3f ns after the close at %0d",
+               frame.len, frame.start, real'(over) / 256000.0, frame.close);
+      end
+      if (wire_phase == 0 || -over < wire_worst) wire_worst = -over;
+      wire_phase++;
+      wire_checked++;
     end
 
     // wire model
@@ -590,21 +728,60 @@ module tb_mtm_gate;
     // egress model: query every cycle, start a frame the cycle after be_fits
     tx <= '0;
     if (tx_hold > 0) tx_hold--;
-    if (traffic && status.be_fits && query_prev.valid && tx_hold == 0 && ($urandom % 4 == 0)) begin
-      tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: query_prev.len_bytes};
-      tx_hold = int'(wire_of(int'(query_prev.len_bytes)) / 16) + 2;
-    end else if (traffic && status.sched_open && tx_hold == 0 && ($urandom % 400 == 0)) begin
-      tx <= '{valid: 1'b1, cls: ClassScheduled, len_bytes: 11'(64 + $urandom % 200)};
-      tx_hold = 60;
-    end
-    query_prev = query;
-    if (focus_len > 0) begin
-      query <= '{valid: 1'b1, len_bytes: 11'(focus_len - 1 + int'($urandom % 3))};
+    if (rate_mode) begin
+      gate_query_t next_query;
+      next_query = '0;
+      if (rate_late == k + 1) begin
+        tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: 11'(rate_len)};
+        rate_late  = -1;
+        rate_blank = 2;
+      end else if (rate_late < 0 && rate_blank > 0) begin
+        rate_blank--;
+      end else if (rate_late < 0 && status.be_fits && query_prev.valid) begin
+        // A line-rate MAC takes the first beat when the wire is free or within the cycle after,
+        // the others in cycle c + 2, or a cycle late when the wire becomes free within it.
+        int take;
+        rate_len = int'(query_prev.len_bytes);
+        take = k + 1;
+        if (policy_of[k-1] == 1) begin
+          if (wire_free / 1000 + longint'($urandom % 2) > longint'(take)) begin
+            take = int'(wire_free / 1000) + int'($urandom % 2);
+          end
+        end else if (wire_free > longint'(k + 1) * 1000 && wire_free <= longint'(k + 2) * 1000 &&
+                     $urandom % 2 == 0) begin
+          take = k + 2;
+        end
+        if (take > k + 1) begin
+          rate_late = take;
+          limit_late += int'(at_limit[k-1]);
+        end else begin
+          tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: query_prev.len_bytes};
+          rate_blank = 2;
+        end
+        if (at_limit[k-1] && chained[k-1]) limit_chained++;
+        if (at_limit[k-1] && !chained[k-1]) limit_single++;
+      end else if (rate_late < 0) begin
+        next_query = rate_query_for(k + 1);
+      end
+      query_prev = query;
+      query <= next_query;
     end else begin
-      query <= '{
-          valid: ($urandom % 10 != 0),
-          len_bytes: 11'(($urandom % 8 == 0) ? $urandom % 2048 : 64 + $urandom % 1459)
-      };
+      if (traffic && status.be_fits && query_prev.valid && tx_hold == 0 && ($urandom % 4 == 0)) begin
+        tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: query_prev.len_bytes};
+        tx_hold = int'(wire_of(int'(query_prev.len_bytes)) / 16) + 2;
+      end else if (traffic && status.sched_open && tx_hold == 0 && ($urandom % 400 == 0)) begin
+        tx <= '{valid: 1'b1, cls: ClassScheduled, len_bytes: 11'(64 + $urandom % 200)};
+        tx_hold = 60;
+      end
+      query_prev = query;
+      if (focus_len > 0) begin
+        query <= '{valid: 1'b1, len_bytes: 11'(focus_len - 1 + int'($urandom % 3))};
+      end else begin
+        query <= '{
+            valid: ($urandom % 10 != 0),
+            len_bytes: 11'(($urandom % 8 == 0) ? $urandom % 2048 : 64 + $urandom % 1459)
+        };
+      end
     end
   end
 
@@ -721,6 +898,44 @@ module tb_mtm_gate;
              hand, h, ev, gate_ns(h - 1), gate_ns(h));
     directed++;
     adv_lock = -1;
+  endtask
+
+  // A rate of the time input held over a number of 20 us cycles of the active list. Every
+  // best-effort frame must leave the wire in gate time before the close.
+  task automatic rate_phase(string name, longint num, longint den, int windows, bit fast);
+    int singles;
+    int chains;
+    int lates;
+    int decides;
+    singles = limit_single;
+    chains = limit_chained;
+    lates = limit_late;
+    decides = line_decides;
+    rate_acc = 0;
+    rate_num = num;
+    rate_den = den;
+    run(200);
+    wire_phase = 0;
+    rate_late  = -1;
+    rate_blank = 0;
+    rate_check = 1'b1;
+    rate_mode  = 1'b1;
+    run(windows * 1280);
+    rate_mode  = 1'b0;
+    rate_check = 1'b0;
+    run(2000);
+    singles = limit_single - singles;
+    chains  = limit_chained - chains;
+    lates   = limit_late - lates;
+    decides = line_decides - decides;
+    $display("rate %s: %0d frames checked on the wire, closest end %0.3f ns before the close",
+             name, wire_phase, real'(wire_worst) / 256000.0);
+    $display("rate %s: at the limit %0d on an idle wire, %0d chained, %0d taken a cycle late",
+             name, singles, chains, lates);
+    if (wire_phase == 0 || singles == 0 || chains == 0 || lates == 0) begin
+      $fatal(1, "rate %s did not reach the limit in every case", name);
+    end
+    if (fast && decides == 0) $fatal(1, "rate %s: the line-rate count never decided a fit", name);
   endtask
 
   // scenario
@@ -1104,7 +1319,7 @@ module tb_mtm_gate;
     begin
       GateList f;
       // the base falls 40 ns after an event of the active list, while the executor fetches
-      f = window_list(0, 20_000, 8 * (1000 + 20) + FitMargin);
+      f = window_list(0, 20_000, guard_of(1000) + FitMargin);
       f.base = w[2].base + ((now_ns() + 60_000 - w[2].base) / w[2].cycle + 1) * w[2].cycle +
           w[2].off[1] + 40;
       load_list(f);
@@ -1146,8 +1361,24 @@ module tb_mtm_gate;
     handover_near_event(3840, 0, 15);
     $display("handovers next to events of the active list done");
 
-    if (handovers != 11 + 2 * directed) begin
-      $fatal(1, "%0d handovers, expected %0d", handovers, 11 + 2 * directed);
+    // time input fast and slow against the block clock, frames admitted at the limit
+    begin
+      GateList r;
+      r = make_list(now_ns() + 60_000, 20_000, '{0, 14_000}, '{1, 0}, '{1, 0});
+      load_list(r);
+      commit(r, 1'b1);
+      while (reach_cycle(r.base) < 0) @(posedge clk);
+      traffic = 1'b0;
+      run(3000);
+      rate_phase("+200 ppm", 20_004, 5, 60, 1'b1);
+      rate_phase("-200 ppm", 19_996, 5, 60, 1'b0);
+      rate_phase("+244 ppm", 512_125, 128, 60, 1'b1);
+      rate_den = 0;
+      traffic  = 1'b1;
+    end
+
+    if (handovers != 12 + 2 * directed) begin
+      $fatal(1, "%0d handovers, expected %0d", handovers, 12 + 2 * directed);
     end
     if (commits_in_flight < 2)
       $fatal(1, "only %0d commits met a step in flight", commits_in_flight);
