@@ -287,3 +287,17 @@ egress start of best effort, and the gate's guard band and shadow lists.
      - medium
      - Overlap is judged in the timeline in force when the frame started.
      - Gate section of the specification, ``gate_schedule``.
+   * - 28
+     - The time input advances 15.640625 ns a cycle (+0.1%). A 1522-byte frame
+       that the guard band admits exactly W = 12,336 ns before a close is still
+       on the wire about 12 ns after the close in gate time, and a frame
+       chained behind others ends later still.
+     - high
+     - The guard band also counts the busy wire at line rate in block-clock
+       time, scaled by 4097/4096, and judges a frame by its wire time plus
+       32 ns. No best-effort frame overlaps a close while the time input runs
+       up to 244 ppm fast. At +0.1% a frame on an idle wire ends at least 3 ns
+       before the close, and one chained behind a long frame can still end up
+       to about 6 ns after it.
+     - Gate unit test (+200, -200 and +244 ppm, frames at the limit on an idle
+       wire, chained and taken a cycle late), top-level test ``gate_rate``.
