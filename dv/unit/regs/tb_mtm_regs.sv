@@ -250,35 +250,34 @@ module tb_mtm_regs;
   endtask
 
   // occupancy and pool drive, the model keeps what was driven
-  int unsigned occ          [NumMarks];
+  int unsigned occupancy    [NumMarks];
   bit          random_drive;
 
   function automatic logic [ApbAddrW-1:0] queue_mark_addr(int unsigned queue);
     return ApbAddrW'(32'h0200 + 4 * queue);
   endfunction
 
-  function automatic void set_occ(int unsigned queue, int unsigned value);
+  function automatic void set_occupancy(int unsigned queue, int unsigned value);
     vpos_t base;
     base = vpos_t'($urandom);
     if ($urandom_range(3) == 0) base = '1 - vpos_t'($urandom_range(7));
-    occ[queue] = value;
+    occupancy[queue] = value;
     release_pos[queue] = base;
     rsv_ptr[queue] = base + vpos_t'(value);
   endfunction
 
   function automatic void set_in_use(int unsigned value);
-    occ[PoolKey] = value;
+    occupancy[PoolKey] = value;
     pool_status.in_use = seg_count_t'(value);
   endfunction
 
-  function automatic word_t distinct_occ(int unsigned queue);
+  function automatic word_t distinct_occupancy(int unsigned queue);
     return word_t'(3 * queue + 1 + ((queue % 2) << 14));
   endfunction
 
-  function automatic int unsigned random_occ();
-    case ($urandom_range(
-        3
-    ))
+  function automatic int unsigned random_occupancy();
+    int unsigned kind = $urandom_range(3);
+    case (kind)
       0: return $urandom_range(MaxQueueWords);
       1: return MaxQueueWords - $urandom_range(3);
       2: return $urandom_range(SegWords);
@@ -289,7 +288,7 @@ module tb_mtm_regs;
   always @(negedge clk) begin
     if (random_drive) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        if ($urandom_range(5) == 0) set_occ(q, random_occ());
+        if ($urandom_range(5) == 0) set_occupancy(q, random_occupancy());
       end
       if ($urandom_range(5) == 0) set_in_use($urandom_range(NumPoolSegs));
     end
@@ -348,7 +347,7 @@ module tb_mtm_regs;
         $fatal(1, "cycle %0d: pool_cfg_o %p in reset", cycle, pool_cfg);
       end
     end else begin
-      for (int unsigned k = 0; k < NumMarks; k++) history[history_key(cycle, k)] = occ[k];
+      for (int unsigned k = 0; k < NumMarks; k++) history[history_key(cycle, k)] = occupancy[k];
       if (pool_cfg !== cfg_model) begin
         $fatal(1, "cycle %0d: pool_cfg_o %p, expected %p", cycle, pool_cfg, cfg_model);
       end
@@ -625,43 +624,44 @@ module tb_mtm_regs;
 
     // every queue keeps its own mark
     @(negedge clk);
-    for (int unsigned q = 0; q < NumQueues; q++) set_occ(q, distinct_occ(q));
+    for (int unsigned q = 0; q < NumQueues; q++) set_occupancy(q, distinct_occupancy(q));
     @(negedge clk);
-    for (int unsigned q = 0; q < NumQueues; q++) set_occ(q, 0);
-    for (int unsigned q = 0; q < NumQueues; q++) expect_read(queue_mark_addr(q), distinct_occ(q));
+    for (int unsigned q = 0; q < NumQueues; q++) set_occupancy(q, 0);
+    for (int unsigned q = 0; q < NumQueues; q++)
+    expect_read(queue_mark_addr(q), distinct_occupancy(q));
     expect_write(queue_mark_addr(3), 32'hffff_ffff, 4'b1111, 1'b0);
     expect_read(queue_mark_addr(3), '0);
-    expect_read(queue_mark_addr(2), distinct_occ(2));
-    expect_read(queue_mark_addr(4), distinct_occ(4));
+    expect_read(queue_mark_addr(2), distinct_occupancy(2));
+    expect_read(queue_mark_addr(4), distinct_occupancy(4));
     for (int unsigned q = 0; q < NumQueues; q++) expect_write(queue_mark_addr(q), '0, '1, 1'b0);
 
     // largest occupancy, positions across the vpos wrap
     @(negedge clk);
-    set_occ(NumQueues - 1, MaxQueueWords);
+    set_occupancy(NumQueues - 1, MaxQueueWords);
     release_pos[0] = '1 - vpos_t'(2);
     rsv_ptr[0] = vpos_t'(5);
-    occ[0] = 8;
+    occupancy[0] = 8;
     @(negedge clk);
     expect_read(queue_mark_addr(NumQueues - 1), word_t'(MaxQueueWords));
     expect_read(queue_mark_addr(0), 32'd8);
 
     // a one-cycle peak is in a read set up two cycles later, not one
     @(negedge clk);
-    set_occ(1, 100);
+    set_occupancy(1, 100);
     expect_write(queue_mark_addr(1), '0, '1, 1'b0);
     @(negedge clk);
-    set_occ(1, 900);
+    set_occupancy(1, 900);
     fork
       expect_read(queue_mark_addr(1), 32'd100);
       begin
         @(negedge clk);
-        set_occ(1, 100);
+        set_occupancy(1, 100);
       end
     join
     @(negedge clk);
-    set_occ(1, 901);
+    set_occupancy(1, 901);
     @(negedge clk);
-    set_occ(1, 100);
+    set_occupancy(1, 100);
     expect_read(queue_mark_addr(1), 32'd901);
     @(negedge clk);
     set_in_use(NumPoolSegs);
@@ -672,26 +672,26 @@ module tb_mtm_regs;
 
     // restart and update in one cycle, the value of cycle w - 1 is kept, older ones are not
     @(negedge clk);
-    set_occ(2, 500);
+    set_occupancy(2, 500);
     @(negedge clk);
-    set_occ(2, 50);
+    set_occupancy(2, 50);
     fork
       expect_write(queue_mark_addr(2), '0, '1, 1'b0);
       begin
         @(negedge clk);
-        set_occ(2, 800);
+        set_occupancy(2, 800);
         @(negedge clk);
-        set_occ(2, 50);
+        set_occupancy(2, 50);
       end
     join
     expect_read(queue_mark_addr(2), 32'd800);
     @(negedge clk);
-    set_occ(2, 700);
+    set_occupancy(2, 700);
     fork
       expect_write(queue_mark_addr(2), '0, '1, 1'b0);
       begin
         @(negedge clk);
-        set_occ(2, 60);
+        set_occupancy(2, 60);
       end
     join
     expect_read(queue_mark_addr(2), 32'd60);
@@ -754,7 +754,7 @@ module tb_mtm_regs;
 
     // restart with every value at 0
     @(negedge clk);
-    set_occ(5, 0);
+    set_occupancy(5, 0);
     set_in_use(0);
     @(negedge clk);
     expect_write(queue_mark_addr(5), '0, '1, 1'b0);
