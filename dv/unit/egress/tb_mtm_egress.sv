@@ -4,8 +4,9 @@ module tb_mtm_egress;
   localparam int unsigned Port = 0;
   localparam int VposMask = (1 << VposW) - 1;
   localparam int AgeLimit = (1 << AgeW) - 1;
-  localparam int MaxCycles = 200000;
+  localparam int MaxCycles = 600000;
   localparam int ReopenLatency = 8;
+  localparam int RandomFrames = 200;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -123,6 +124,7 @@ module tb_mtm_egress;
   bit mac_fast;
   bit fits_random;
   bit fits_now;
+  bit never_fits_now;
   int be_open_from;
 
   // port-terms underrun model and query history
@@ -220,6 +222,7 @@ module tb_mtm_egress;
   int count_seg_free;
   int count_retire;
   int count_idle_return;
+  int too_long_from;
 
   function automatic bit vpos_not_behind_tb(int a, int b);
     return vmask(a - b) < (VposMask + 1) / 2;
@@ -529,13 +532,16 @@ module tb_mtm_egress;
     end
     m_tready = mac_fast || mac_credit;
     // be_fits of cycle c judges the best-effort gate of the first-beat cycle c + 1
-    fits_now = !be_never_fits && (c + 1 >= be_open_from) &&
+    // the query register still holds the length of the frame asked in the previous cycle
+    never_fits_now = be_never_fits ||
+        ((too_long_from > 0) && (int'(gate_query.len_bytes) > too_long_from));
+    fits_now = !never_fits_now && (c + 1 >= be_open_from) &&
         (!fits_random || ($urandom_range(3) == 0));
     gate_status = '{
         sched_open: sched_gate_open,
         be_open: c >= be_open_from,
         be_fits: fits_now,
-        be_never_fits: be_never_fits
+        be_never_fits: never_fits_now
     };
   endtask
 
@@ -604,6 +610,12 @@ module tb_mtm_egress;
       be_first_prev = in_frame_first();
       if (wire_busy && !m_tvalid && wire_taken < (125 * (cycle - wire_start)) / 256 + 1) begin
         wire_underrun = 1'b1;
+      end
+      // idle only once the last beat of a best-effort frame is loaded
+      if (be_idle && in_frame && !expected[0].sched &&
+          beat_index < (expected[0].len + 3) / 4 - 1) begin
+        $fatal(1, "cycle %0d: best effort idle while frame %0d is on the port", cycle,
+               expected[0].id);
       end
       if (m_tvalid && m_tready) check_beat();
       query_prev2 = query_prev;
@@ -1337,6 +1349,89 @@ module tb_mtm_egress;
     expect_pool(frees, retires, 1'b0, "idle return");
   endtask
 
+  function automatic bit seg_free_exists();
+    foreach (seg_held[s]) if (!seg_held[s]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit fixed_room(int words);
+    int used;
+    used = (model_fixed - fixed_at[int'(be_release)]) & (2 * SegWords - 1);
+    return used + words <= SegWords;
+  endfunction
+
+  // a placement the rules allow for w words, 0 fixed, 1 pool, -1 none yet
+  function automatic int choose_place(int w, bit want_pool);
+    bit pool_ok;
+    int fixed_words;
+    if (model_in_pool && model_offset + w <= SegWords) return 0;
+    pool_ok = seg_free_exists() && (model_in_pool || records.size() < 2);
+    fixed_words = model_in_pool ? w - (SegWords - model_offset) : w;
+    if (want_pool && pool_ok) return 1;
+    if (fixed_room(fixed_words)) return 0;
+    return pool_ok ? 1 : -1;
+  endfunction
+
+  // random lengths and placements, random gate answers and mac pace, drops and idle returns
+  task automatic test_pool_random();
+    int drops;
+    int returns;
+    int sent;
+    int start;
+    drops = count_too_long;
+    returns = count_idle_return;
+    sent = 0;
+    fits_random = 1'b1;
+    too_long_from = 1400;
+    start = cycle;
+    for (int i = 0; i < RandomFrames; i++) begin
+      frame_c f;
+      int w;
+      int place;
+      w = 2 + int'($urandom_range(MaxFrameWords - 2));
+      if (model_in_pool && SegWords - model_offset >= 2 &&
+          SegWords - model_offset <= MaxFrameWords && $urandom_range(
+              3
+          ) == 0) begin
+        w = SegWords - model_offset;
+      end
+      place = choose_place(w, $urandom_range(2) == 0);
+      while (place < 0 || vmask(
+          next_base[0] - int'(be_release)
+      ) > 3 * SegWords) begin
+        wait_cycles(50);
+        place = choose_place(w, $urandom_range(2) == 0);
+      end
+      f = plan_be_words(cycle + 2, w, place == 1);
+      if (f.len > too_long_from) begin
+        f.outputs = 1'b0;
+      end else begin
+        expect_frame(f, StartAny, 0);
+        sent++;
+      end
+      mac_fast = ($urandom_range(1) == 0);
+      wait_cycles(int'($urandom_range(3 * w)));
+      if (i % 25 == 24) begin
+        drain();
+        idle_return_on = 1'b1;
+        wait_cycles(10);
+        idle_return_on = 1'b0;
+      end
+    end
+    drain();
+    if (model_in_pool) begin
+      idle_return_on = 1'b1;
+      wait_cycles(10);
+      idle_return_on = 1'b0;
+    end
+    fits_random = 1'b0;
+    mac_fast = 1'b0;
+    too_long_from = 0;
+    $display("random pool traffic: %0d frames sent, %0d dropped, %0d idle returns in %0d cycles",
+             sent, count_too_long - drops, count_idle_return - returns, cycle - start);
+    if (count_too_long - drops + sent != RandomFrames) $fatal(1, "random pool traffic lost frames");
+  endtask
+
   initial begin
     watch_bank = -1;
     watch2_bank = -1;
@@ -1376,6 +1471,7 @@ module tb_mtm_egress;
     test_pool_too_long();
     test_held_segment();
     test_idle_return();
+    test_pool_random();
 
     if (count_underrun != model_underrun) begin
       $fatal(1, "underrun counted %0d, port-terms model %0d", count_underrun, model_underrun);
