@@ -3,21 +3,36 @@
 module mtm_reserve
   import mtm_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  sched_rsv_req_t [ NumPorts-1:0] sched_rsv_req_i,
-    output sched_rsv_rsp_t [ NumPorts-1:0] sched_rsv_rsp_o,
-    input  be_rsv_req_t    [ NumPorts-1:0] be_rsv_req_i,
-    output logic           [ NumPorts-1:0] be_rsv_ack_o,
-    output be_rsv_rsp_t    [ NumPorts-1:0] be_rsv_rsp_o,
-    input  wr_req_t        [ NumPorts-1:0] wr_req_i,
-    output logic           [ NumPorts-1:0] wr_gnt_o,
-    output bank_cmd_t      [ NumPorts-1:0] wr_cmd_o,
-    input  logic           [ NumBanks-1:0] rd_busy_i,
-    output vpos_t          [NumQueues-1:0] frontier_o,
-    output vpos_t          [NumQueues-1:0] rsv_ptr_o,
-    output head_status_t   [ NumPorts-1:0] head_status_o,
-    input  vpos_t          [NumQueues-1:0] release_i
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  sched_rsv_req_t [ NumPorts-1:0]                 sched_rsv_req_i,
+    output sched_rsv_rsp_t [ NumPorts-1:0]                 sched_rsv_rsp_o,
+    input  be_rsv_req_t    [ NumPorts-1:0]                 be_rsv_req_i,
+    output logic           [ NumPorts-1:0]                 be_rsv_ack_o,
+    output be_rsv_rsp_t    [ NumPorts-1:0]                 be_rsv_rsp_o,
+    input  wr_req_t        [ NumPorts-1:0]                 wr_req_i,
+    output logic           [ NumPorts-1:0]                 wr_gnt_o,
+    output bank_cmd_t      [ NumPorts-1:0]                 wr_cmd_o,
+    input  logic           [ NumBanks-1:0]                 rd_busy_i,
+    output vpos_t          [NumQueues-1:0]                 frontier_o,
+    output vpos_t          [NumQueues-1:0]                 rsv_ptr_o,
+    output head_status_t   [ NumPorts-1:0]                 head_status_o,
+    input  vpos_t          [NumQueues-1:0]                 release_i,
+    input  pool_cfg_t                                      pool_cfg_i,
+    input  be_read_evt_t   [ NumPorts-1:0]                 be_read_evt_i,
+    input  logic           [ NumPorts-1:0]                 be_idle_i,
+    output detour_t        [ NumPorts-1:0][MaxDetours-1:0] be_detour_o,
+    output logic           [ NumPorts-1:0]                 be_idle_return_o,
+    input  logic                                           pool_free_valid_i,
+    input  seg_t                                           pool_free_seg_i,
+    input  seg_count_t     [ NumPorts-1:0]                 pool_held_i,
+    output logic                                           pool_grant_o,
+    output port_t                                          pool_grant_port_o,
+    output logic                                           pool_link_set_o,
+    output seg_t                                           pool_link_seg_o,
+    output link_t                                          pool_link_o,
+    output logic           [ NumPorts-1:0]                 pool_idle_free_o,
+    output seg_t           [ NumPorts-1:0]                 pool_idle_seg_o
 );
 
   localparam age_t AgeMax = '1;
@@ -41,6 +56,14 @@ module mtm_reserve
   header_t   [   NumPorts-1:0]                  final_hdr_q;
   age_t      [   NumPorts-1:0]                  age_d;
   age_t      [   NumPorts-1:0]                  age_q;
+
+  // best-effort contexts only, indexed by ingress port
+  run_t      [   NumPorts-1:0]                  first_run_d;
+  run_t      [   NumPorts-1:0]                  first_run_q;
+  rsv_t      [   NumPorts-1:0]                  split_d;
+  rsv_t      [   NumPorts-1:0]                  split_q;
+  run_t      [   NumPorts-1:0]                  second_run_d;
+  run_t      [   NumPorts-1:0]                  second_run_q;
 
   vpos_t     [  NumQueues-1:0]                  rsv_ptr_d;
   vpos_t     [  NumQueues-1:0]                  rsv_ptr_q;
@@ -68,11 +91,16 @@ module mtm_reserve
   port_t                                        be_commit_dest;
   vpos_t                                        be_commit_base;
   vpos_t                                        be_commit_end;
+  run_t                                         be_commit_first;
+  rsv_t                                         be_commit_split;
+  run_t                                         be_commit_second;
+  logic      [   NumPorts-1:0]                  be_writer;
 
   // writes
   ctx_t      [   NumPorts-1:0]                  wr_ctx;
   queue_t    [   NumPorts-1:0]                  wr_queue;
   vpos_t     [   NumPorts-1:0]                  wr_vpos;
+  run_t      [   NumPorts-1:0]                  wr_run;
   bank_cmd_t [   NumPorts-1:0]                  wr_place;
   logic      [   NumPorts-1:0]                  wr_live;
   bank_t     [   NumPorts-1:0]                  wr_bank;
@@ -94,15 +122,6 @@ module mtm_reserve
     return port_t'(ctx % NumPorts);
   endfunction
 
-  // word placement in the fixed segment
-  function automatic bank_cmd_t place(queue_t queue, vpos_t vpos);
-    bank_cmd_t cmd;
-    cmd.en   = 1'b1;
-    cmd.bank = fixed_bank(queue, vpos);
-    cmd.row  = fixed_row(vpos);
-    return cmd;
-  endfunction
-
   // reservation paths
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -112,6 +131,7 @@ module mtm_reserve
       sched_release[p] = release_i[queue_of(ClassScheduled, port_t'(p))];
       be_rsv_ptr[p] = rsv_ptr_q[queue_of(ClassBestEffort, port_t'(p))];
       be_release[p] = release_i[queue_of(ClassBestEffort, port_t'(p))];
+      be_writer[p] = has_writer[queue_of(ClassBestEffort, port_t'(p))];
     end
   end
 
@@ -130,18 +150,37 @@ module mtm_reserve
   );
 
   mtm_reserve_be u_be (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .be_rsv_req_i (be_rsv_req_i),
-      .be_rsv_ack_o (be_rsv_ack_o),
-      .be_rsv_rsp_o (be_rsv_rsp_o),
-      .rsv_ptr_i    (be_rsv_ptr),
-      .release_i    (be_release),
-      .commit_o     (be_commit),
-      .commit_port_o(be_commit_port),
-      .commit_dest_o(be_commit_dest),
-      .commit_base_o(be_commit_base),
-      .commit_end_o (be_commit_end)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .be_rsv_req_i     (be_rsv_req_i),
+      .be_rsv_ack_o     (be_rsv_ack_o),
+      .be_rsv_rsp_o     (be_rsv_rsp_o),
+      .rsv_ptr_i        (be_rsv_ptr),
+      .release_i        (be_release),
+      .writer_i         (be_writer),
+      .pool_cfg_i       (pool_cfg_i),
+      .read_evt_i       (be_read_evt_i),
+      .idle_i           (be_idle_i),
+      .detour_o         (be_detour_o),
+      .idle_return_o    (be_idle_return_o),
+      .pool_free_valid_i(pool_free_valid_i),
+      .pool_free_seg_i  (pool_free_seg_i),
+      .pool_held_i      (pool_held_i),
+      .pool_grant_o     (pool_grant_o),
+      .pool_grant_port_o(pool_grant_port_o),
+      .pool_link_set_o  (pool_link_set_o),
+      .pool_link_seg_o  (pool_link_seg_o),
+      .pool_link_o      (pool_link_o),
+      .pool_idle_free_o (pool_idle_free_o),
+      .pool_idle_seg_o  (pool_idle_seg_o),
+      .commit_o         (be_commit),
+      .commit_port_o    (be_commit_port),
+      .commit_dest_o    (be_commit_dest),
+      .commit_base_o    (be_commit_base),
+      .commit_end_o     (be_commit_end),
+      .commit_first_o   (be_commit_first),
+      .commit_split_o   (be_commit_split),
+      .commit_second_o  (be_commit_second)
   );
 
   // new contexts and pointers
@@ -187,8 +226,13 @@ module mtm_reserve
       wr_vpos[p] = wr_req_i[p].rewrite ? base_q[wr_ctx[p]] : next_q[wr_ctx[p]];
       wr_live[p] = wr_req_i[p].valid && active_q[wr_ctx[p]] && !done_q[wr_ctx[p]] &&
           (wr_req_i[p].rewrite || next_q[wr_ctx[p]] != end_q[wr_ctx[p]]);
-      wr_place[p] = place(wr_queue[p], wr_vpos[p]);
-      wr_bank[p] = wr_place[p].bank;
+      wr_run[p] = '0;
+      if (wr_req_i[p].cls == ClassBestEffort) begin
+        wr_run[p] = vpos_t'(wr_vpos[p] - base_q[wr_ctx[p]]) < vpos_t'(split_q[p]) ? first_run_q[p] :
+            second_run_q[p];
+      end
+      wr_place[p] = run_place(wr_queue[p], wr_run[p], wr_vpos[p]);
+      wr_bank[p]  = wr_place[p].bank;
     end
 
     for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -229,6 +273,9 @@ module mtm_reserve
     end_d = end_q;
     final_hdr_d = final_hdr_q;
     age_d = age_q;
+    first_run_d = first_run_q;
+    split_d = split_q;
+    second_run_d = second_run_q;
 
     for (int unsigned c = 0; c < NumContexts; c++) begin
       if (done_q[c]) begin
@@ -261,6 +308,11 @@ module mtm_reserve
     end
 
     for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (created[ctx_of(ClassBestEffort, port_t'(p))]) begin
+        first_run_d[p]  = be_commit_first;
+        split_d[p]      = be_commit_split;
+        second_run_d[p] = be_commit_second;
+      end
       if (ctx_grant[ctx_of(ClassScheduled, port_t'(p))] && wr_req_i[p].rewrite) begin
         final_hdr_d[p] = header_t'(wr_req_i[p].data);
       end
@@ -282,6 +334,9 @@ module mtm_reserve
       end_q <= '0;
       final_hdr_q <= '0;
       age_q <= '0;
+      first_run_q <= '0;
+      split_q <= '0;
+      second_run_q <= '0;
       rsv_ptr_q <= '0;
     end else begin
       active_q <= active_d;
@@ -292,6 +347,9 @@ module mtm_reserve
       end_q <= end_d;
       final_hdr_q <= final_hdr_d;
       age_q <= age_d;
+      first_run_q <= first_run_d;
+      split_q <= split_d;
+      second_run_q <= second_run_d;
       rsv_ptr_q <= rsv_ptr_d;
     end
   end
@@ -368,6 +426,8 @@ module mtm_reserve
                 !wr_req_i[p].rewrite |-> next_q[wr_ctx[p]] != end_q[wr_ctx[p]])
     `MTM_ASSERT(NoBestEffortRewrite,
                 wr_req_i[p].valid && wr_req_i[p].cls == ClassBestEffort |-> !wr_req_i[p].rewrite)
+    `MTM_ASSERT(PoolRunOnlyBestEffort,
+                wr_gnt_o[p] && wr_run[p].pool |-> wr_req_i[p].cls == ClassBestEffort)
     `MTM_ASSERT(WriteFromReleaseOn,
                 wr_gnt_o[p] |->
                 vpos_t'(wr_vpos[p] - release_i[wr_queue[p]]) <
@@ -375,7 +435,13 @@ module mtm_reserve
   end
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_check_queue
-    `MTM_ASSERT(RoomNeverNegative, vpos_t'(rsv_ptr_q[q] - release_i[q]) <= vpos_t'(SegWords))
+    if (q < NumPorts) begin : gen_best_effort
+      `MTM_ASSERT(
+          RoomNeverNegative,
+          int'(vpos_t'(rsv_ptr_q[q] - release_i[q])) <= SegWords * (1 + int'(pool_held_i[q])))
+    end else begin : gen_scheduled
+      `MTM_ASSERT(RoomNeverNegative, vpos_t'(rsv_ptr_q[q] - release_i[q]) <= vpos_t'(SegWords))
+    end
     `MTM_ASSERT(FrontierNotPastRsvPtr,
                 vpos_t'(rsv_ptr_q[q] - frontier_o[q]) <= vpos_t'(rsv_ptr_q[q] - release_i[q]))
     `MTM_ASSERT(ReleaseNotPastFrontier,
@@ -384,5 +450,33 @@ module mtm_reserve
                 has_writer[q] |->
                 vpos_t'(writer_base[q] - release_i[q]) <= vpos_t'(rsv_ptr_q[q] - release_i[q]))
   end
+
+`ifndef SYNTHESIS
+  // pool segments held by each queue, kept here only to check the writes
+  logic [NumPorts-1:0][NumPoolSegs-1:0] holds_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      holds_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumPorts; q++) begin
+        if (be_read_evt_i[q].seg_free) begin
+          holds_q[q][be_read_evt_i[q].seg] <= 1'b0;
+        end
+        if (pool_idle_free_o[q]) begin
+          holds_q[q][pool_idle_seg_o[q]] <= 1'b0;
+        end
+      end
+      if (pool_grant_o) begin
+        holds_q[pool_grant_port_o][pool_free_seg_i] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_check_held
+    `MTM_ASSERT(WriteInHeldSegment,
+                wr_gnt_o[p] && wr_run[p].pool |-> holds_q[dest_q[p]][wr_run[p].seg])
+  end
+`endif
 
 endmodule

@@ -3,24 +3,52 @@
 module mtm_reserve_be
   import mtm_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  be_rsv_req_t [NumPorts-1:0] be_rsv_req_i,
-    output logic        [NumPorts-1:0] be_rsv_ack_o,
-    output be_rsv_rsp_t [NumPorts-1:0] be_rsv_rsp_o,
-    input  vpos_t       [NumPorts-1:0] rsv_ptr_i,
-    input  vpos_t       [NumPorts-1:0] release_i,
-    output logic                       commit_o,
-    output port_t                      commit_port_o,
-    output port_t                      commit_dest_o,
-    output vpos_t                      commit_base_o,
-    output vpos_t                      commit_end_o
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  be_rsv_req_t  [NumPorts-1:0]                 be_rsv_req_i,
+    output logic         [NumPorts-1:0]                 be_rsv_ack_o,
+    output be_rsv_rsp_t  [NumPorts-1:0]                 be_rsv_rsp_o,
+    input  vpos_t        [NumPorts-1:0]                 rsv_ptr_i,
+    input  vpos_t        [NumPorts-1:0]                 release_i,
+    input  logic         [NumPorts-1:0]                 writer_i,
+    input  pool_cfg_t                                   pool_cfg_i,
+    input  be_read_evt_t [NumPorts-1:0]                 read_evt_i,
+    input  logic         [NumPorts-1:0]                 idle_i,
+    output detour_t      [NumPorts-1:0][MaxDetours-1:0] detour_o,
+    output logic         [NumPorts-1:0]                 idle_return_o,
+    input  logic                                        pool_free_valid_i,
+    input  seg_t                                        pool_free_seg_i,
+    input  seg_count_t   [NumPorts-1:0]                 pool_held_i,
+    output logic                                        pool_grant_o,
+    output port_t                                       pool_grant_port_o,
+    output logic                                        pool_link_set_o,
+    output seg_t                                        pool_link_seg_o,
+    output link_t                                       pool_link_o,
+    output logic         [NumPorts-1:0]                 pool_idle_free_o,
+    output seg_t         [NumPorts-1:0]                 pool_idle_seg_o,
+    output logic                                        commit_o,
+    output port_t                                       commit_port_o,
+    output port_t                                       commit_dest_o,
+    output vpos_t                                       commit_base_o,
+    output vpos_t                                       commit_end_o,
+    output run_t                                        commit_first_o,
+    output rsv_t                                        commit_split_o,
+    output run_t                                        commit_second_o
 );
 
   localparam int unsigned Latency = 3;
-  localparam int unsigned CmpW = VposW + 1;
+  localparam int unsigned OffsetW = SegW + 1;
+  localparam int unsigned LimitW = ThresholdW + SegCountW;
+  localparam int unsigned ScaleShift = ThresholdW - SegW;
+  localparam int unsigned CmpW = ((VposW + ScaleShift > LimitW) ? VposW + ScaleShift : LimitW) + 1;
+  localparam int unsigned RecordW = $clog2(MaxDetours + 1);
+  localparam int unsigned WordsW = (RsvW > FixCountW) ? RsvW : FixCountW;
 
+  typedef logic [OffsetW-1:0] offset_t;
+  typedef logic [LimitW-1:0] limit_t;
   typedef logic [CmpW-1:0] cmp_t;
+  typedef logic [RecordW-1:0] record_count_t;
+  typedef logic [WordsW-1:0] words_t;
 
   // request taken in the arbitration cycle
   typedef struct packed {
@@ -30,7 +58,7 @@ module mtm_reserve_be
     rsv_t     words;
   } take_t;
 
-  // request with its queue state read
+  // request with its destination decoded
   typedef struct packed {
     logic     valid;
     port_t    port;
@@ -38,33 +66,61 @@ module mtm_reserve_be
     port_t    target;
     logic     unicast;
     rsv_t     words;
-    vpos_t    rsv_ptr;
   } check_t;
 
-  // last pointer written back, for forwarding
+  // where the reservation position of a queue stands
   typedef struct packed {
-    logic  valid;
-    port_t target;
-    vpos_t rsv_ptr;
-  } forward_t;
+    logic       in_pool;
+    seg_t       seg;
+    offset_t    offset;
+    fix_count_t fix_count;
+  } place_t;
 
-  port_t                      next_port_d;
-  port_t                      next_port_q;
-  logic        [NumPorts-1:0] ack;
-  take_t                      take_d;
-  take_t                      take_q;
-  check_t                     check_d;
-  check_t                     check_q;
-  forward_t                   forward_d;
-  forward_t                   forward_q;
-  be_rsv_rsp_t [NumPorts-1:0] rsp_d;
-  be_rsv_rsp_t [NumPorts-1:0] rsp_q;
+  port_t                                        next_port_d;
+  port_t                                        next_port_q;
+  logic          [NumPorts-1:0]                 ack;
+  take_t                                        take_d;
+  take_t                                        take_q;
+  check_t                                       check_d;
+  check_t                                       check_q;
+  be_rsv_rsp_t   [NumPorts-1:0]                 rsp_d;
+  be_rsv_rsp_t   [NumPorts-1:0]                 rsp_q;
+  place_t        [NumPorts-1:0]                 place_d;
+  place_t        [NumPorts-1:0]                 place_q;
+  detour_t       [NumPorts-1:0][MaxDetours-1:0] detour_d;
+  detour_t       [NumPorts-1:0][MaxDetours-1:0] detour_q;
 
-  vpos_t                      rsv_ptr;
-  vpos_t                      used;
-  logic                       fits;
-  logic                       ok;
-  rsv_status_e                status;
+  // queue figures, formed for every queue before the target is selected
+  vpos_t         [NumPorts-1:0]                 used;
+  limit_t        [NumPorts-1:0]                 limit;
+  logic          [NumPorts-1:0]                 above;
+  fix_count_t    [NumPorts-1:0]                 fixed_free;
+  record_count_t [NumPorts-1:0]                 records;
+  logic          [NumPorts-1:0]                 idle_return;
+  logic          [NumPorts-1:0]                 retire;
+
+  // decision
+  place_t                                       place;
+  vpos_t                                        rsv_ptr;
+  logic                                         target_above;
+  fix_count_t                                   target_free;
+  record_count_t                                target_records;
+  offset_t                                      seg_room;
+  logic                                         fits_seg;
+  words_t                                       first_words;
+  words_t                                       need;
+  logic                                         want_pool;
+  logic                                         take_pool;
+  logic                                         fits_fixed;
+  logic                                         ok;
+  rsv_status_e                                  status;
+  logic                                         detour;
+  logic                                         continue_pool;
+  logic                                         return_fixed;
+  run_t                                         first_run;
+  run_t                                         second_run;
+  rsv_t                                         split;
+  place_t                                       place_next;
 
   // round-robin pick, starting at the port after the last one taken
   always_comb begin
@@ -97,7 +153,7 @@ module mtm_reserve_be
     end
   end
 
-  // stage 1: decode the destination and read its pointer
+  // stage 1: decode the destination
   always_comb begin
     check_d = '0;
     check_d.valid = take_q.valid;
@@ -110,31 +166,96 @@ module mtm_reserve_be
         check_d.target = port_t'(d);
       end
     end
-    check_d.rsv_ptr = rsv_ptr_i[check_d.target];
   end
 
-  // stage 2: room check against the forwarded pointer, then write back
+  // queue figures from the current state, so stage 2 needs no forwarding
+  // the threshold product is formed per queue to keep the multiply off the target select
   always_comb begin
-    if (forward_q.valid && forward_q.target == check_q.target) begin
-      rsv_ptr = forward_q.rsv_ptr;
-    end else begin
-      rsv_ptr = check_q.rsv_ptr;
+    for (int unsigned q = 0; q < NumPorts; q++) begin
+      used[q] = rsv_ptr_i[q] - release_i[q];
+      limit[q] = limit_t'(pool_cfg_i.threshold) * (limit_t'(pool_held_i[q]) + limit_t'(1));
+      above[q] = (cmp_t'(used[q]) << ScaleShift) > cmp_t'(limit[q]);
+      fixed_free[q] = fix_count_t'(SegWords) - (place_q[q].fix_count - read_evt_i[q].fixed_release);
+      records[q] = '0;
+      for (int unsigned r = 0; r < MaxDetours; r++) begin
+        records[q] = records[q] + record_count_t'(detour_q[q][r].valid);
+      end
+      records[q] = records[q] - record_count_t'(read_evt_i[q].retire);
     end
-    used = rsv_ptr - release_i[check_q.target];
-    fits = cmp_t'(check_q.words) + cmp_t'(used) <= cmp_t'(SegWords);
-    ok   = check_q.valid && check_q.unicast && fits;
+  end
+
+  // stage 2: place the frame
+  always_comb begin
+    place = place_q[check_q.target];
+    rsv_ptr = rsv_ptr_i[check_q.target];
+    target_above = above[check_q.target];
+    target_free = fixed_free[check_q.target];
+    target_records = records[check_q.target];
+
+    seg_room = offset_t'(SegWords) - place.offset;
+    fits_seg = place.in_pool && offset_t'(check_q.words) <= seg_room;
+    first_words = place.in_pool ? words_t'(seg_room) : '0;
+    need = words_t'(check_q.words) - first_words;
+    want_pool = pool_cfg_i.enable && (target_above || need > words_t'(target_free)) &&
+        (place.in_pool || target_records < record_count_t'(MaxDetours));
+    take_pool = want_pool && pool_free_valid_i;
+    fits_fixed = need <= words_t'(target_free);
+
+    ok = check_q.valid && check_q.unicast && (fits_seg || take_pool || fits_fixed);
+    detour = ok && !fits_seg && take_pool && !place.in_pool;
+    continue_pool = ok && !fits_seg && take_pool && place.in_pool;
+    return_fixed = ok && !fits_seg && !take_pool && place.in_pool;
 
     if (!check_q.unicast) begin
       status = RsvRingDrop;
-    end else if (!fits) begin
-      status = RsvQueueFull;
-    end else begin
+    end else if (ok) begin
       status = RsvOk;
+    end else if (want_pool) begin
+      status = RsvPoolFull;
+    end else begin
+      status = RsvQueueFull;
     end
 
-    forward_d.valid   = ok;
-    forward_d.target  = check_q.target;
-    forward_d.rsv_ptr = rsv_ptr + vpos_t'(check_q.words);
+    // runs handed to the writer
+    first_run = '0;
+    second_run = '0;
+    split = check_q.words;
+    place_next = place;
+    if (place.in_pool) begin
+      first_run.pool = 1'b1;
+      first_run.seg = place.seg;
+      first_run.origin = rsv_ptr - vpos_t'(place.offset);
+      first_run.ret_count = place.fix_count;
+      if (fits_seg) begin
+        place_next.offset = place.offset + offset_t'(check_q.words);
+      end else begin
+        split = rsv_t'(first_words);
+        if (take_pool) begin
+          second_run.pool = 1'b1;
+          second_run.seg = pool_free_seg_i;
+          second_run.origin = rsv_ptr + vpos_t'(first_words);
+          second_run.ret_count = place.fix_count;
+          place_next.seg = pool_free_seg_i;
+          place_next.offset = offset_t'(need);
+        end else begin
+          second_run.origin = rsv_ptr + vpos_t'(first_words) - vpos_t'(place.fix_count);
+          place_next.in_pool = 1'b0;
+          place_next.offset = '0;
+          place_next.fix_count = place.fix_count + fix_count_t'(need);
+        end
+      end
+    end else if (take_pool) begin
+      first_run.pool = 1'b1;
+      first_run.seg = pool_free_seg_i;
+      first_run.origin = rsv_ptr;
+      first_run.ret_count = place.fix_count;
+      place_next.in_pool = 1'b1;
+      place_next.seg = pool_free_seg_i;
+      place_next.offset = offset_t'(check_q.words);
+    end else begin
+      first_run.origin = rsv_ptr - vpos_t'(place.fix_count);
+      place_next.fix_count = place.fix_count + fix_count_t'(check_q.words);
+    end
 
     for (int unsigned p = 0; p < NumPorts; p++) begin
       rsp_d[p] = '0;
@@ -146,33 +267,97 @@ module mtm_reserve_be
     end
   end
 
+  // idle-queue return, held off while a request for the queue is in the pipeline
+  always_comb begin
+    for (int unsigned q = 0; q < NumPorts; q++) begin
+      idle_return[q] = place_q[q].in_pool && idle_i[q] && !writer_i[q] &&
+          release_i[q] == rsv_ptr_i[q] && !(take_q.valid && take_q.dest[q]) &&
+          !(check_q.valid && check_q.dest[q]);
+      retire[q] = read_evt_i[q].retire || idle_return[q];
+    end
+  end
+
+  // queue state update
+  always_comb begin
+    place_d  = place_q;
+    detour_d = detour_q;
+
+    for (int unsigned q = 0; q < NumPorts; q++) begin
+      if (retire[q]) begin
+        for (int unsigned r = 0; r + 1 < MaxDetours; r++) begin
+          detour_d[q][r] = detour_q[q][r+1];
+        end
+        detour_d[q][MaxDetours-1] = '0;
+      end
+      if (idle_return[q]) begin
+        place_d[q].in_pool = 1'b0;
+        place_d[q].offset  = '0;
+      end
+    end
+
+    if (ok) begin
+      place_d[check_q.target] = place_next;
+    end
+    if (detour) begin
+      detour_d[check_q.target][target_records[RecordW-2:0]] = '{
+          valid: 1'b1,
+          leave: rsv_ptr,
+          first: pool_free_seg_i,
+          ret_count: place.fix_count
+      };
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_port_q <= '0;
       take_q <= '0;
       check_q <= '0;
-      forward_q <= '0;
       rsp_q <= '0;
+      place_q <= '0;
+      detour_q <= '0;
     end else begin
       next_port_q <= next_port_d;
       take_q <= take_d;
       check_q <= check_d;
-      forward_q <= forward_d;
       rsp_q <= rsp_d;
+      place_q <= place_d;
+      detour_q <= detour_d;
     end
   end
 
   assign be_rsv_ack_o = ack;
   assign be_rsv_rsp_o = rsp_q;
+  assign detour_o = detour_q;
+  assign idle_return_o = idle_return;
+
+  assign pool_grant_o = detour || continue_pool;
+  assign pool_grant_port_o = check_q.target;
+  assign pool_link_set_o = continue_pool || return_fixed;
+  assign pool_link_seg_o = place.seg;
+  assign pool_link_o = '{
+          set: 1'b1,
+          ret: return_fixed,
+          next: continue_pool ? pool_free_seg_i : '0
+      };
+  for (genvar q = 0; q < NumPorts; q++) begin : gen_idle_free
+    assign pool_idle_free_o[q] = idle_return[q];
+    assign pool_idle_seg_o[q]  = place_q[q].seg;
+  end
+
   assign commit_o = ok;
   assign commit_port_o = check_q.port;
   assign commit_dest_o = check_q.target;
   assign commit_base_o = rsv_ptr;
-  assign commit_end_o = forward_d.rsv_ptr;
+  assign commit_end_o = rsv_ptr + vpos_t'(check_q.words);
+  assign commit_first_o = first_run;
+  assign commit_split_o = split;
+  assign commit_second_o = second_run;
 
   // assertions
   `MTM_ASSERT(OneAckPerCycle, $onehot0(be_rsv_ack_o))
-  `MTM_ASSERT(RoomNeverNegative, !check_q.valid || !check_q.unicast || used <= vpos_t'(SegWords))
+  `MTM_ASSERT(WordsFitSegment, !check_q.valid || words_t'(check_q.words) <= words_t'(SegWords))
+  `MTM_ASSERT(GrantOnlyFree, pool_grant_o |-> pool_free_valid_i)
   for (genvar p = 0; p < NumPorts; p++) begin : gen_check_port
     `MTM_ASSERT(AckOnlyValid, be_rsv_ack_o[p] |-> be_rsv_req_i[p].valid)
     `MTM_ASSERT(RequestHeld, be_rsv_req_i[p].valid && !be_rsv_ack_o[p] |=> $stable(be_rsv_req_i[p]))
@@ -183,6 +368,26 @@ module mtm_reserve_be
                 !(take_q.valid && take_q.port == port_t'(p)) &&
                 !(check_q.valid && check_q.port == port_t'(p)))
     `MTM_ASSERT(ResponseLatency, be_rsv_rsp_o[p].valid == $past(be_rsv_ack_o[p], Latency))
+  end
+  for (genvar q = 0; q < NumPorts; q++) begin : gen_check_queue
+    `MTM_ASSERT(RecordsInOrder, detour_q[q][1].valid |-> detour_q[q][0].valid)
+    `MTM_ASSERT(RecordWhileInPool, place_q[q].in_pool |-> detour_q[q][0].valid)
+    `MTM_ASSERT(RetireOnlyRecord, read_evt_i[q].retire |-> detour_q[q][0].valid)
+    `MTM_ASSERT(
+        FixedCountBounded,
+        fix_count_t'(place_q[q].fix_count - read_evt_i[q].fixed_release) <= fix_count_t'(SegWords))
+    `MTM_ASSERT(OffsetInSegment, place_q[q].offset <= offset_t'(SegWords))
+    `MTM_ASSERT(PoolOffsetNeverZero, place_q[q].in_pool |-> place_q[q].offset != '0)
+    `MTM_ASSERT(IdleReturnOneRecord,
+                idle_return[q] |-> !detour_q[q][1].valid && !read_evt_i[q].retire &&
+                detour_q[q][0].ret_count == place_q[q].fix_count)
+    `MTM_ASSERT(IdleReturnHeld, idle_return[q] |-> !(ok && check_q.target == port_t'(q)))
+    `MTM_ASSERT(PoolFixedCountIsReturn,
+                place_q[q].in_pool && !detour_q[q][1].valid |->
+                detour_q[q][0].ret_count == place_q[q].fix_count)
+    `MTM_ASSERT(PoolFixedCountIsNewest,
+                place_q[q].in_pool && detour_q[q][1].valid |->
+                detour_q[q][1].ret_count == place_q[q].fix_count)
   end
 
 endmodule

@@ -6,8 +6,10 @@ module tb_mtm_reserve;
   localparam int DrainCycles = 20000;
   localparam int BeLatency = 3;
   localparam int VposMod = 1 << VposW;
+  localparam int FixMod = 2 * SegWords;
   localparam int AgeMax = (1 << AgeW) - 1;
   localparam int N = NumPorts;
+  localparam int S = NumPoolSegs;
   localparam int SlowDest = 3;
 
   typedef enum int {
@@ -19,44 +21,109 @@ module tb_mtm_reserve;
     Rewrite
   } phase_e;
 
-  logic                           clk;
-  logic                           rst_n;
-  sched_rsv_req_t [        N-1:0] sched_req;
-  sched_rsv_rsp_t [        N-1:0] sched_rsp;
-  be_rsv_req_t    [        N-1:0] be_req;
-  logic           [        N-1:0] be_ack;
-  be_rsv_rsp_t    [        N-1:0] be_rsp;
-  wr_req_t        [        N-1:0] wr_req;
-  logic           [        N-1:0] wr_gnt;
-  bank_cmd_t      [        N-1:0] wr_cmd;
-  logic           [ NumBanks-1:0] rd_busy;
-  vpos_t          [NumQueues-1:0] frontier;
-  vpos_t          [NumQueues-1:0] rsv_ptr;
-  head_status_t   [        N-1:0] head_status;
-  vpos_t          [NumQueues-1:0] release_pos;
+  typedef enum int {
+    PlaceNone,
+    PlaceFixed,
+    PlaceSegment,
+    PlaceDetour,
+    PlaceContinue,
+    PlaceReturn
+  } place_e;
+
+  logic                                           clk;
+  logic                                           rst_n;
+  sched_rsv_req_t [        N-1:0]                 sched_req;
+  sched_rsv_rsp_t [        N-1:0]                 sched_rsp;
+  be_rsv_req_t    [        N-1:0]                 be_req;
+  logic           [        N-1:0]                 be_ack;
+  be_rsv_rsp_t    [        N-1:0]                 be_rsp;
+  wr_req_t        [        N-1:0]                 wr_req;
+  logic           [        N-1:0]                 wr_gnt;
+  bank_cmd_t      [        N-1:0]                 wr_cmd;
+  logic           [ NumBanks-1:0]                 rd_busy;
+  vpos_t          [NumQueues-1:0]                 frontier;
+  vpos_t          [NumQueues-1:0]                 rsv_ptr;
+  head_status_t   [        N-1:0]                 head_status;
+  vpos_t          [NumQueues-1:0]                 release_pos;
+  pool_cfg_t                                      pool_cfg;
+  be_read_evt_t   [        N-1:0]                 be_read_evt;
+  logic           [        N-1:0]                 be_idle;
+  detour_t        [        N-1:0][MaxDetours-1:0] be_detour;
+  logic           [        N-1:0]                 be_idle_return;
+  logic                                           pool_free_valid;
+  seg_t                                           pool_free_seg;
+  seg_count_t     [        N-1:0]                 pool_held;
+  logic                                           pool_grant;
+  port_t                                          pool_grant_port;
+  logic                                           pool_link_set;
+  seg_t                                           pool_link_seg;
+  link_t                                          pool_link_value;
+  logic           [        N-1:0]                 pool_idle_free;
+  seg_t           [        N-1:0]                 pool_idle_seg;
+  link_t          [        S-1:0]                 pool_link;
+  pool_status_t                                   pool_status;
 
   mtm_reserve dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .sched_rsv_req_i(sched_req),
-      .sched_rsv_rsp_o(sched_rsp),
-      .be_rsv_req_i   (be_req),
-      .be_rsv_ack_o   (be_ack),
-      .be_rsv_rsp_o   (be_rsp),
-      .wr_req_i       (wr_req),
-      .wr_gnt_o       (wr_gnt),
-      .wr_cmd_o       (wr_cmd),
-      .rd_busy_i      (rd_busy),
-      .frontier_o     (frontier),
-      .rsv_ptr_o      (rsv_ptr),
-      .head_status_o  (head_status),
-      .release_i      (release_pos)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .sched_rsv_req_i  (sched_req),
+      .sched_rsv_rsp_o  (sched_rsp),
+      .be_rsv_req_i     (be_req),
+      .be_rsv_ack_o     (be_ack),
+      .be_rsv_rsp_o     (be_rsp),
+      .wr_req_i         (wr_req),
+      .wr_gnt_o         (wr_gnt),
+      .wr_cmd_o         (wr_cmd),
+      .rd_busy_i        (rd_busy),
+      .frontier_o       (frontier),
+      .rsv_ptr_o        (rsv_ptr),
+      .head_status_o    (head_status),
+      .release_i        (release_pos),
+      .pool_cfg_i       (pool_cfg),
+      .be_read_evt_i    (be_read_evt),
+      .be_idle_i        (be_idle),
+      .be_detour_o      (be_detour),
+      .be_idle_return_o (be_idle_return),
+      .pool_free_valid_i(pool_free_valid),
+      .pool_free_seg_i  (pool_free_seg),
+      .pool_held_i      (pool_held),
+      .pool_grant_o     (pool_grant),
+      .pool_grant_port_o(pool_grant_port),
+      .pool_link_set_o  (pool_link_set),
+      .pool_link_seg_o  (pool_link_seg),
+      .pool_link_o      (pool_link_value),
+      .pool_idle_free_o (pool_idle_free),
+      .pool_idle_seg_o  (pool_idle_seg)
+  );
+
+  mtm_pool u_pool (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .free_valid_o(pool_free_valid),
+      .free_seg_o  (pool_free_seg),
+      .grant_i     (pool_grant),
+      .grant_port_i(pool_grant_port),
+      .link_set_i  (pool_link_set),
+      .link_seg_i  (pool_link_seg),
+      .link_i      (pool_link_value),
+      .read_evt_i  (be_read_evt),
+      .idle_free_i (pool_idle_free),
+      .idle_seg_i  (pool_idle_seg),
+      .link_o      (pool_link),
+      .held_o      (pool_held),
+      .status_o    (pool_status)
   );
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
   // reference model state
+  typedef struct {
+    bit pool;
+    int seg;
+    int start;
+  } part_m_t;
+
   typedef struct {
     bit          active;
     bit          done;
@@ -67,6 +134,9 @@ module tb_mtm_reserve;
     logic [31:0] final_hdr;
     int          age;
     longint      serial;
+    part_m_t     first;
+    int          split;
+    part_m_t     second;
   } context_m_t;
 
   typedef struct {
@@ -80,7 +150,23 @@ module tb_mtm_reserve;
     longint serial;
     int     base;
     int     words;
+    int     fixed_words;
+    int     seg_end;
   } frame_m_t;
+
+  // where the reservation position of a best-effort queue stands
+  typedef struct {
+    bit in_pool;
+    int seg;
+    int offset;
+    int fix_count;
+  } queue_m_t;
+
+  typedef struct {
+    int leave;
+    int first;
+    int ret_count;
+  } record_m_t;
 
   context_m_t                     ctx_m           [NumContexts];
   int                             ptr_m           [  NumQueues];
@@ -91,8 +177,22 @@ module tb_mtm_reserve;
   sched_rsv_rsp_t [        N-1:0] sched_rsp_m;
   be_rsv_rsp_t    [        N-1:0] be_rsp_m;
   bit                             retired_m       [longint];
-  frame_m_t                       egress_m        [  NumQueues] [       $];
-  int                             slot_vpos       [  NumQueues] [SegWords];
+  frame_m_t                       egress_m        [  NumQueues] [        $];
+  int                             cell_queue      [   NumBanks] [BankWords];
+  int                             cell_vpos       [   NumBanks] [BankWords];
+
+  // pool model
+  queue_m_t                       queue_m         [          N];
+  record_m_t                      record_m        [          N] [        $];
+  int                             owner_m         [          S];
+  link_t                          link_m          [          S];
+  int                             held_m          [          N];
+  int                             wait_seg_m      [          N];
+  int                             fixed_rel_m     [          N];
+  be_read_evt_t   [        N-1:0] evt_m;
+  logic           [        N-1:0] idle_m;
+  pool_cfg_t                      cfg_m;
+  place_e                         place_m         [          N];
 
   // expected outputs of the current cycle
   logic           [        N-1:0] exp_ack;
@@ -100,10 +200,12 @@ module tb_mtm_reserve;
   bank_cmd_t      [        N-1:0] exp_cmd;
   vpos_t          [NumQueues-1:0] exp_frontier;
   head_status_t   [        N-1:0] exp_head;
+  logic           [        N-1:0] exp_idle_return;
   bit                             live            [          N];
   int                             live_ctx        [          N];
   int                             live_vpos       [          N];
   int                             live_bank       [          N];
+  int                             live_row        [          N];
 
   // drivers
   phase_e                         s_phase         [          N];
@@ -122,11 +224,14 @@ module tb_mtm_reserve;
   int                             b_sent          [          N];
   bit                             b_hold          [          N];
   longint                         b_ack_cycle     [          N];
+  rsv_status_e                    b_status        [          N];
   bit                             generate_on;
   bit                             busy_random;
   logic           [ NumBanks-1:0] busy_force;
   bit                             egress_stall    [  NumQueues];
   int                             egress_rate     [  NumQueues];
+  int                             egress_credit   [  NumQueues];
+  bit                             idle_block      [          N];
 
   // results
   longint                         cycle;
@@ -136,11 +241,20 @@ module tb_mtm_reserve;
   int                             n_sched_full;
   int                             n_sched_busy;
   int                             n_be_full;
+  int                             n_pool_full;
   int                             n_ring_drop;
   int                             n_same_cycle;
   int                             n_back_to_back;
   int                             n_frames;
   int                             n_age_saturated;
+  int                             n_place         [    place_e];
+  int                             n_exact_end;
+  int                             n_open_decided;
+  int                             n_two_records;
+  int                             n_idle_return;
+  int                             n_seg_free;
+  int                             n_retire;
+  int                             n_pool_writes;
 
   // observed outputs of the last cycle
   logic           [        N-1:0] obs_gnt;
@@ -149,6 +263,7 @@ module tb_mtm_reserve;
   vpos_t          [NumQueues-1:0] obs_frontier;
   bank_cmd_t      [        N-1:0] obs_cmd;
   head_status_t   [        N-1:0] obs_head;
+  logic           [        N-1:0] obs_idle_return;
 
   function automatic int wrap(int value);
     return ((value % VposMod) + VposMod) % VposMod;
@@ -158,12 +273,41 @@ module tb_mtm_reserve;
     return wrap(to - from);
   endfunction
 
+  function automatic int fix_wrap(int value);
+    return ((value % FixMod) + FixMod) % FixMod;
+  endfunction
+
+  // a segment of either kind: word k in bank base + k mod F, row k div F
+  function automatic int seg_bank(bit pool, int seg, int queue, int word);
+    int first_bank = pool ? NumFixedBanks + seg * FixedBanks : queue * FixedBanks;
+    return first_bank + (word % SegWords) % FixedBanks;
+  endfunction
+
+  function automatic int seg_row(int word);
+    return ((word % SegWords) / FixedBanks) % BankWords;
+  endfunction
+
   function automatic int bank_of(int queue, int vpos);
-    return queue * FixedBanks + vpos % FixedBanks;
+    return seg_bank(0, 0, queue, vpos);
   endfunction
 
   function automatic int row_of(int vpos);
-    return (vpos / FixedBanks) % BankWords;
+    return seg_row(vpos);
+  endfunction
+
+  function automatic void place_word(int c, int vpos, output int bank, output int row);
+    int k = distance(ctx_m[c].base, vpos);
+    part_m_t part;
+    int word;
+    if (k >= ctx_m[c].split) begin
+      part = ctx_m[c].second;
+      word = part.start + k - ctx_m[c].split;
+    end else begin
+      part = ctx_m[c].first;
+      word = part.start + k;
+    end
+    bank = seg_bank(part.pool, part.seg, ctx_m[c].queue, word);
+    row  = seg_row(word);
   endfunction
 
   function automatic int oldest(int queue);
@@ -179,6 +323,17 @@ module tb_mtm_reserve;
   function automatic int one_dest(portmap_t dest);
     for (int p = 0; p < N; p++) if (dest[p]) return p;
     return -1;
+  endfunction
+
+  function automatic int lowest_free();
+    for (int s = 0; s < S; s++) if (owner_m[s] < 0) return s;
+    return -1;
+  endfunction
+
+  function automatic int free_count();
+    int count = 0;
+    for (int s = 0; s < S; s++) if (owner_m[s] < 0) count++;
+    return count;
   endfunction
 
   function automatic void fail(string what);
@@ -197,8 +352,24 @@ module tb_mtm_reserve;
       ptr_m[q] = 0;
       release_m[q] = 0;
       egress_m[q].delete();
-      for (int s = 0; s < SegWords; s++) slot_vpos[q][s] = -1;
     end
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int r = 0; r < BankWords; r++) cell_queue[b][r] = -1;
+    end
+    for (int q = 0; q < N; q++) begin
+      queue_m[q] = '{default: 0};
+      record_m[q].delete();
+      held_m[q] = 0;
+      wait_seg_m[q] = -1;
+      fixed_rel_m[q] = 0;
+      place_m[q] = PlaceNone;
+    end
+    for (int s = 0; s < S; s++) begin
+      owner_m[s] = -1;
+      link_m[s]  = '0;
+    end
+    evt_m = '0;
+    idle_m = '1;
     serial_m = 0;
     rr_m = 0;
     be_pipe_m[0] = '{default: 0};
@@ -269,6 +440,9 @@ module tb_mtm_reserve;
       rd_busy = busy_force;
     end
     for (int q = 0; q < NumQueues; q++) release_pos[q] = vpos_t'(release_m[q]);
+    pool_cfg = cfg_m;
+    be_read_evt = evt_m;
+    be_idle = idle_m;
   endfunction
 
   // expected outputs
@@ -290,7 +464,7 @@ module tb_mtm_reserve;
           live[p] = 1;
           live_ctx[p] = c;
           live_vpos[p] = wr_req[p].rewrite ? ctx_m[c].base : ctx_m[c].next;
-          live_bank[p] = bank_of(ctx_m[c].queue, live_vpos[p]);
+          place_word(c, live_vpos[p], live_bank[p], live_row[p]);
         end
       end
     end
@@ -302,6 +476,8 @@ module tb_mtm_reserve;
         if (!win) n_read_block++;
         for (int o = 0; o < N; o++) begin
           if (o != p && live[o] && live_bank[o] == live_bank[p]) begin
+            if (ctx_m[live_ctx[o]].queue != ctx_m[live_ctx[p]].queue)
+              fail($sformatf("ports %0d and %0d write one bank for two queues", o, p));
             if (ctx_m[live_ctx[o]].serial < ctx_m[live_ctx[p]].serial) win = 0;
             if (o > p) n_collision++;
           end
@@ -310,7 +486,7 @@ module tb_mtm_reserve;
           exp_gnt[p] = 1'b1;
           exp_cmd[p].en = 1'b1;
           exp_cmd[p].bank = bank_t'(live_bank[p]);
-          exp_cmd[p].row = row_t'(row_of(live_vpos[p]));
+          exp_cmd[p].row = row_t'(live_row[p]);
         end
       end
     end
@@ -330,9 +506,17 @@ module tb_mtm_reserve;
         exp_head[p].age = age_t'(ctx_m[c].age);
       end
     end
+
+    // idle-queue return, held off by a request anywhere in the pipeline
+    for (int q = 0; q < N; q++) begin
+      exp_idle_return[q] = queue_m[q].in_pool && idle_m[q] && release_m[q] == ptr_m[q] &&
+          oldest(q) < 0 && !(be_pipe_m[0].valid && be_pipe_m[0].dest[q]) &&
+          !(be_pipe_m[1].valid && be_pipe_m[1].dest[q]);
+    end
   endfunction
 
   function automatic void compare();
+    int in_use = 0;
     for (int p = 0; p < N; p++) begin
       if (sched_rsp[p] !== sched_rsp_m[p])
         fail($sformatf("sched_rsv_rsp[%0d] %h, model %h", p, sched_rsp[p], sched_rsp_m[p]));
@@ -351,6 +535,33 @@ module tb_mtm_reserve;
       if (rsv_ptr[q] !== vpos_t'(ptr_m[q]))
         fail($sformatf("rsv_ptr[%0d] %0d, model %0d", q, rsv_ptr[q], ptr_m[q]));
     end
+
+    // detours and pool
+    if (be_idle_return !== exp_idle_return)
+      fail($sformatf("be_idle_return %b, model %b", be_idle_return, exp_idle_return));
+    for (int q = 0; q < N; q++) begin
+      for (int r = 0; r < MaxDetours; r++) begin
+        detour_t expected = '0;
+        if (r < record_m[q].size()) begin
+          expected.valid = 1'b1;
+          expected.leave = vpos_t'(record_m[q][r].leave);
+          expected.first = seg_t'(record_m[q][r].first);
+          expected.ret_count = fix_count_t'(record_m[q][r].ret_count);
+        end
+        if (be_detour[q][r] !== expected)
+          fail($sformatf("be_detour[%0d][%0d] %h, model %h", q, r, be_detour[q][r], expected));
+      end
+      if (pool_held[q] !== seg_count_t'(held_m[q]))
+        fail($sformatf("pool held[%0d] %0d, model %0d", q, pool_held[q], held_m[q]));
+    end
+    for (int s = 0; s < S; s++) begin
+      if (pool_link[s] !== link_m[s])
+        fail($sformatf("pool link[%0d] %h, model %h", s, pool_link[s], link_m[s]));
+      if (owner_m[s] >= 0) in_use++;
+    end
+    if (pool_status.in_use !== seg_count_t'(in_use))
+      fail($sformatf("pool in_use %0d, model %0d", pool_status.in_use, in_use));
+
     checks++;
     obs_gnt = wr_gnt;
     obs_cmd = wr_cmd;
@@ -358,9 +569,11 @@ module tb_mtm_reserve;
     obs_be_rsp = be_rsp;
     obs_frontier = frontier;
     obs_head = head_status;
+    obs_idle_return = be_idle_return;
   endfunction
 
-  function automatic void create_context(int c, int queue, int base, int words);
+  function automatic void create_context(int c, int queue, int base, int words, part_m_t first,
+                                         int split, part_m_t second, int fixed_words, int seg_end);
     if (ctx_m[c].active && !ctx_m[c].done) fail($sformatf("context %0d reserved while busy", c));
     ctx_m[c] = '{
         active: 1,
@@ -371,10 +584,119 @@ module tb_mtm_reserve;
         words: words,
         final_hdr: '0,
         age: 0,
-        serial: serial_m
+        serial: serial_m,
+        first: first,
+        split: split,
+        second: second
     };
-    egress_m[queue].push_back('{serial: serial_m, base: base, words: words});
+    egress_m[queue].push_back('{serial: serial_m, base: base, words: words,
+                              fixed_words: fixed_words, seg_end: seg_end});
     serial_m++;
+  endfunction
+
+  // placement of a best-effort frame, from the Placement rules
+  function automatic void be_place(int q, int words, int port, output bit ok,
+                                   output rsv_status_e status);
+    int used = distance(release_m[q], ptr_m[q]);
+    longint capacity = longint'(SegWords) * (64'(1) + 64'(held_m[q]));
+    bit above = 1024 * longint'(used) > longint'(cfg_m.threshold) * capacity;
+    int fixed_free = SegWords - fix_wrap(queue_m[q].fix_count - int'(evt_m[q].fixed_release));
+    int records = record_m[q].size();
+    int free_seg = lowest_free();
+    int base = ptr_m[q];
+    bit want_pool;
+    part_m_t first;
+    part_m_t second;
+    int split = words;
+    int fixed_words = 0;
+    int seg_end = -1;
+    place_e kind = PlaceNone;
+
+    first  = '{default: 0};
+    second = '{default: 0};
+    if (records == MaxDetours) n_two_records++;
+    if (!queue_m[q].in_pool) begin
+      want_pool = cfg_m.enable && records < MaxDetours && (above || words > fixed_free);
+      if (want_pool && free_seg >= 0) begin
+        kind  = PlaceDetour;
+        first = '{pool: 1, seg: free_seg, start: 0};
+        record_m[q].push_back('{leave: base, first: free_seg, ret_count: queue_m[q].fix_count});
+        owner_m[free_seg] = q;
+        link_m[free_seg]  = '0;
+        held_m[q]++;
+        queue_m[q].in_pool = 1;
+        queue_m[q].seg = free_seg;
+        queue_m[q].offset = words;
+        if (words == SegWords) seg_end = free_seg;
+      end else if (words <= fixed_free) begin
+        kind = PlaceFixed;
+        first = '{pool: 0, seg: 0, start: queue_m[q].fix_count % SegWords};
+        fixed_words = words;
+        queue_m[q].fix_count = fix_wrap(queue_m[q].fix_count + words);
+      end
+    end else begin
+      int offset = queue_m[q].offset;
+      int seg = queue_m[q].seg;
+      first = '{pool: 1, seg: seg, start: offset};
+      if (offset + words <= SegWords) begin
+        kind = PlaceSegment;
+        queue_m[q].offset = offset + words;
+        if (queue_m[q].offset == SegWords) begin
+          seg_end = seg;
+          n_exact_end++;
+        end
+        want_pool = 0;
+      end else begin
+        int head = SegWords - offset;
+        int rest = words - head;
+        want_pool = cfg_m.enable && (above || rest > fixed_free);
+        split = head;
+        if (head > 0) seg_end = seg;
+        if (want_pool && free_seg >= 0) begin
+          kind = PlaceContinue;
+          second = '{pool: 1, seg: free_seg, start: 0};
+          link_m[seg] = '{set: 1'b1, ret: 1'b0, next: seg_t'(free_seg)};
+          owner_m[free_seg] = q;
+          link_m[free_seg] = '0;
+          held_m[q]++;
+          queue_m[q].seg = free_seg;
+          queue_m[q].offset = rest;
+          if (rest == SegWords) seg_end = free_seg;
+        end else if (rest <= fixed_free) begin
+          kind = PlaceReturn;
+          second = '{pool: 0, seg: 0, start: queue_m[q].fix_count % SegWords};
+          link_m[seg] = '{set: 1'b1, ret: 1'b1, next: '0};
+          fixed_words = rest;
+          queue_m[q].fix_count = fix_wrap(queue_m[q].fix_count + rest);
+          queue_m[q].in_pool = 0;
+          queue_m[q].offset = 0;
+        end
+        if (kind != PlaceNone && head == 0) n_open_decided++;
+      end
+    end
+
+    ok = kind != PlaceNone;
+    place_m[port] = kind;
+    n_place[kind]++;
+    if (ok) begin
+      status = RsvOk;
+      create_context(port, q, base, words, first, split, second, fixed_words, seg_end);
+      ptr_m[q] = wrap(base + words);
+    end else if (want_pool && free_seg < 0) begin
+      status = RsvPoolFull;
+      n_pool_full++;
+    end else begin
+      status = RsvQueueFull;
+      n_be_full++;
+    end
+  endfunction
+
+  // a pool segment returns to the free set
+  function automatic void free_segment(int q, int seg);
+    if (owner_m[seg] != q) fail($sformatf("segment %0d released by queue %0d", seg, q));
+    owner_m[seg] = -1;
+    link_m[seg]  = '0;
+    held_m[q]--;
   endfunction
 
   function automatic void model_update();
@@ -387,8 +709,9 @@ module tb_mtm_reserve;
     be_item_t item;
     bit be_ok;
     rsv_status_e be_status;
-    int be_queue;
-    int be_base;
+    logic [N-1:0] idle_return;
+
+    idle_return = exp_idle_return;
 
     // scheduled reservations, ascending port
     for (int q = 0; q < NumQueues; q++) begin
@@ -419,26 +742,12 @@ module tb_mtm_reserve;
     end
     for (int q = 0; q < NumQueues; q++) if (requests[q] > 1) n_same_cycle++;
 
-    // best-effort decision, two cycles after the request was taken
-    item = be_pipe_m[1];
-    be_ok = 0;
-    be_status = RsvOk;
-    be_queue = 0;
-    be_base = 0;
-    if (item.valid) begin
-      if ($countones(item.dest) != 1) begin
-        be_status = RsvRingDrop;
-        n_ring_drop++;
-      end else begin
-        be_queue = one_dest(item.dest);
-        if (item.words <= SegWords - distance(release_m[be_queue], ptr_m[be_queue])) begin
-          be_ok   = 1;
-          be_base = ptr_m[be_queue];
-          if (be_pipe_m[0].valid && be_pipe_m[0].dest == item.dest) n_back_to_back++;
-        end else begin
-          be_status = RsvQueueFull;
-          n_be_full++;
-        end
+    // a record retired by the egress in this cycle no longer counts
+    for (int q = 0; q < N; q++) begin
+      if (evt_m[q].retire) begin
+        if (record_m[q].size() == 0) fail($sformatf("retire of queue %0d without a record", q));
+        void'(record_m[q].pop_front());
+        n_retire++;
       end
     end
 
@@ -460,13 +769,27 @@ module tb_mtm_reserve;
         int c = live_ctx[p];
         int v = live_vpos[p];
         int q = ctx_m[c].queue;
-        int slot = v % SegWords;
-        int old = slot_vpos[q][slot];
+        int b = live_bank[p];
+        int r = live_row[p];
+        int old_queue = cell_queue[b][r];
+        int old_vpos = cell_vpos[b][r];
+        if (b >= NumFixedBanks) n_pool_writes++;
         if (distance(release_m[q], v) >= distance(release_m[q], ptr_m[q]))
           fail($sformatf("write at vpos %0d of queue %0d outside release..rsv_ptr", v, q));
-        if (old >= 0 && old != v && distance(release_m[q], old) < distance(release_m[q], ptr_m[q]))
-          fail($sformatf("vpos %0d of queue %0d overwrites unread vpos %0d", v, q, old));
-        slot_vpos[q][slot] = v;
+        if (old_queue >= 0 && !(old_queue == q && old_vpos == v) && distance(
+                release_m[old_queue], old_vpos
+            ) < distance(
+                release_m[old_queue], ptr_m[old_queue]
+            ))
+          fail($sformatf(
+               "vpos %0d of queue %0d overwrites unread vpos %0d of queue %0d",
+               v,
+               q,
+               old_vpos,
+               old_queue
+               ));
+        cell_queue[b][r] = q;
+        cell_vpos[b][r]  = v;
         if (wr_req[p].rewrite) begin
           ctx_m[c].done = 1;
           ctx_m[c].final_hdr = wr_req[p].data;
@@ -491,19 +814,50 @@ module tb_mtm_reserve;
         sched_rsp_m[p].ok = sched_ok[p];
       end
       if (sched_ok[p]) begin
-        create_context(N + p, N + int'(sched_req[p].dest), sched_base[p], int'(sched_req[p].words));
+        int q = N + int'(sched_req[p].dest);
+        int words = int'(sched_req[p].words);
+        part_m_t fixed = '{pool: 0, seg: 0, start: sched_base[p] % SegWords};
+        create_context(N + p, q, sched_base[p], words, fixed, words, fixed, 0, -1);
       end
     end
     for (int q = 0; q < NumQueues; q++) ptr_m[q] = wrap(ptr_m[q] + advance[q]);
+
+    // best-effort decision, two cycles after the request was taken
+    item = be_pipe_m[1];
+    be_ok = 0;
+    be_status = RsvOk;
+    if (item.valid) begin
+      if ($countones(item.dest) != 1) begin
+        be_status = RsvRingDrop;
+        n_ring_drop++;
+      end else begin
+        int q = one_dest(item.dest);
+        if (ctx_m[item.port].active) fail("best-effort reservation while the context is busy");
+        if (be_pipe_m[0].valid && be_pipe_m[0].dest == item.dest) n_back_to_back++;
+        be_place(q, item.words, item.port, be_ok, be_status);
+      end
+    end
     be_rsp_m = '0;
     if (item.valid) begin
       be_rsp_m[item.port].valid = 1'b1;
       be_rsp_m[item.port].status = be_status;
       be_rsp_m[item.port].accepted = be_ok ? item.dest : '0;
-      if (be_ok) begin
-        if (ctx_m[item.port].active) fail("best-effort reservation while the context is busy");
-        create_context(item.port, be_queue, be_base, item.words);
-        ptr_m[be_queue] = wrap(ptr_m[be_queue] + item.words);
+    end
+
+    // segments released by the egress and by idle returns, free from the next cycle
+    for (int q = 0; q < N; q++) begin
+      if (evt_m[q].seg_free) begin
+        free_segment(q, int'(evt_m[q].seg));
+        n_seg_free++;
+      end
+      if (idle_return[q]) begin
+        if (record_m[q].size() != 1) fail($sformatf("idle return of queue %0d", q));
+        free_segment(q, queue_m[q].seg);
+        void'(record_m[q].pop_front());
+        if (wait_seg_m[q] == queue_m[q].seg) wait_seg_m[q] = -1;
+        queue_m[q].in_pool = 0;
+        queue_m[q].offset  = 0;
+        n_idle_return++;
       end
     end
 
@@ -517,15 +871,43 @@ module tb_mtm_reserve;
       end
     end
 
-    // egress releases whole frames whose writer has retired
+    // egress: whole frames whose writer has retired, and the segment events that follow
+    evt_m = '0;
     for (int q = 0; q < NumQueues; q++) begin
-      if (egress_m[q].size() > 0 && !egress_stall[q]) begin
+      bit may_release = egress_credit[q] > 0 || (!egress_stall[q] && $urandom_range(
+          99
+      ) < egress_rate[q]);
+      if (q < N && wait_seg_m[q] >= 0) begin
+        if (link_m[wait_seg_m[q]].set) begin
+          evt_m[q].seg_free = 1'b1;
+          evt_m[q].seg = seg_t'(wait_seg_m[q]);
+          evt_m[q].retire = link_m[wait_seg_m[q]].ret;
+          wait_seg_m[q] = -1;
+        end
+      end else if (egress_m[q].size() > 0 && may_release) begin
         frame_m_t frame = egress_m[q][0];
-        if (retired_m.exists(frame.serial) && $urandom_range(99) < egress_rate[q]) begin
+        if (retired_m.exists(frame.serial)) begin
           release_m[q] = wrap(frame.base + frame.words);
           retired_m.delete(frame.serial);
           void'(egress_m[q].pop_front());
+          if (egress_credit[q] > 0) egress_credit[q]--;
+          if (q < N) begin
+            fixed_rel_m[q] = fix_wrap(fixed_rel_m[q] + frame.fixed_words);
+            if (frame.seg_end >= 0) begin
+              if (link_m[frame.seg_end].set) begin
+                evt_m[q].seg_free = 1'b1;
+                evt_m[q].seg = seg_t'(frame.seg_end);
+                evt_m[q].retire = link_m[frame.seg_end].ret;
+              end else begin
+                wait_seg_m[q] = frame.seg_end;
+              end
+            end
+          end
         end
+      end
+      if (q < N) begin
+        evt_m[q].fixed_release = fix_count_t'(fixed_rel_m[q]);
+        idle_m[q] = egress_m[q].size() == 0 && !idle_block[q];
       end
     end
   endfunction
@@ -579,6 +961,7 @@ module tb_mtm_reserve;
         if (obs_be_rsp[p].valid) begin
           expect_that(cycle - b_ack_cycle[p] == longint'(BeLatency),
                       "best-effort response latency");
+          b_status[p] = obs_be_rsp[p].status;
           if (obs_be_rsp[p].status == RsvOk) b_phase[p] = be_granted ? Data : Header;
           else b_phase[p] = Idle;
           b_sent[p] = 0;
@@ -631,16 +1014,29 @@ module tb_mtm_reserve;
     end
   endfunction
 
+  // one process runs the model every cycle, so the tests only wait for it
+  event stepped;
+  bit   running;
+
+  initial begin : engine
+    wait (running);
+    forever begin
+      #1;
+      drive_inputs();
+      #1;
+      model_outputs();
+      compare();
+      model_update();
+      update_drivers();
+      @(posedge clk);
+      #1;
+      cycle++;
+      ->stepped;
+    end
+  end
+
   task automatic step();
-    drive_inputs();
-    #1;
-    model_outputs();
-    compare();
-    model_update();
-    update_drivers();
-    @(posedge clk);
-    #1;
-    cycle++;
+    @(stepped);
   endtask
 
   task automatic steps(int count);
@@ -693,6 +1089,70 @@ module tb_mtm_reserve;
     return guard + 1;
   endfunction
 
+  function automatic void set_pool(bit enable, int threshold);
+    cfg_m.enable = enable;
+    cfg_m.threshold = threshold_t'(threshold);
+  endfunction
+
+  // one best-effort frame, reserved and written
+  task automatic be_wait(int p);
+    int guard = 0;
+    while (b_phase[p] != Idle) begin
+      step();
+      guard++;
+      expect_that(guard < 1000, "best-effort frame stuck");
+    end
+  endtask
+
+  task automatic be_put(int p, int queue, int words);
+    be_frame(p, portmap_t'(1) << queue, words);
+    be_wait(p);
+  endtask
+
+  task automatic be_expect(int p, int queue, int words, place_e kind, string what);
+    be_put(p, queue, words);
+    expect_that(place_m[p] == kind, $sformatf("%s: placed as %s", what, place_m[p].name()));
+  endtask
+
+  task automatic be_refused(int p, int queue, int words, rsv_status_e status, string what);
+    be_put(p, queue, words);
+    expect_that(place_m[p] == PlaceNone && b_status[p] == status, $sformatf(
+                "%s: %s, placed as %s", what, b_status[p].name(), place_m[p].name()));
+  endtask
+
+  // let the egress release exactly count frames of a stalled queue
+  task automatic release_frames(int queue, int count);
+    int guard = 0;
+    egress_credit[queue] += count;
+    while (egress_credit[queue] > 0) begin
+      step();
+      guard++;
+      expect_that(guard < 2000, "egress release stuck");
+    end
+  endtask
+
+  // release everything of the queue and wait for the idle return
+  task automatic drain(int queue);
+    int guard = 0;
+    egress_stall[queue] = 0;
+    egress_rate[queue]  = 100;
+    while (egress_m[queue].size() > 0 || (queue < N && queue_m[queue].in_pool)) begin
+      step();
+      guard++;
+      expect_that(guard < 4000, $sformatf("queue %0d did not drain", queue));
+    end
+    steps(4);
+    egress_rate[queue] = 50;
+  endtask
+
+  function automatic int fixed_free(int queue);
+    return SegWords - fix_wrap(queue_m[queue].fix_count - fixed_rel_m[queue]);
+  endfunction
+
+  function automatic void fill_request(int p, int queue, int words);
+    be_frame(p, portmap_t'(1) << queue, words);
+  endfunction
+
   // two best-effort writers of one queue meet on a bank
   task automatic test_collision();
     int queue = 2;
@@ -723,13 +1183,14 @@ module tb_mtm_reserve;
     int queue = 5;
     int guard = 0;
     int bank;
+    int row;
     be_frame(3, portmap_t'(1) << queue, 5);
     b_hold[3] = 1;
     while (!ctx_m[3].active) begin
       step();
       guard = wait_guard(guard);
     end
-    bank = bank_of(queue, ctx_m[3].next);
+    place_word(3, ctx_m[3].next, bank, row);
     busy_force = '0;
     busy_force[bank] = 1'b1;
     b_hold[3] = 0;
@@ -802,7 +1263,8 @@ module tb_mtm_reserve;
     expect_that(!obs_sched_rsp[6].ok, "room, full queue");
     settle();
 
-    // best effort
+    // best effort, fixed segment only
+    cfg_m.enable = 1'b0;
     room = SegWords - distance(release_m[dest], ptr_m[dest]);
     be_frame(7, portmap_t'(1) << dest, 382);
     settle();
@@ -815,9 +1277,10 @@ module tb_mtm_reserve;
     be_frame(8, portmap_t'(1) << dest, room);
     settle();
     expect_that(distance(release_m[dest], ptr_m[dest]) == SegWords, "room, best-effort fill");
+    cfg_m.enable = 1'b1;
 
     egress_stall[queue] = 0;
-    egress_stall[dest]  = 0;
+    egress_stall[dest] = 0;
     steps(400);
   endtask
 
@@ -889,6 +1352,284 @@ module tb_mtm_reserve;
     settle();
   endtask
 
+  // above the threshold a frame leaves the fixed segment although it fits
+  task automatic test_threshold_detour();
+    int queue = 7;
+    int writes;
+    int returns = n_idle_return;
+    set_pool(1, ThresholdReset);
+    egress_stall[queue] = 1;
+    be_expect(0, queue, 382, PlaceFixed, "threshold, first");
+    be_expect(0, queue, 382, PlaceFixed, "threshold, second");
+    writes = n_pool_writes;
+    be_expect(0, queue, 100, PlaceDetour, "threshold, third above 717");
+    expect_that(n_pool_writes - writes == 100, "threshold, writes in the pool segment");
+    expect_that(
+        record_m[queue].size() == 1 && record_m[queue][0].leave == ctx_m[0].base &&
+                record_m[queue][0].ret_count == 764,
+        "threshold, detour record");
+    be_expect(0, queue, 50, PlaceSegment, "threshold, next in the segment");
+    drain(queue);
+    expect_that(n_idle_return == returns + 1 && held_m[queue] == 0 && record_m[queue].size() == 0,
+                "threshold, idle return");
+    be_expect(0, queue, 20, PlaceFixed, "threshold, back at the return count");
+    drain(queue);
+  endtask
+
+  // a frame that does not fit the fixed free words detours, then crosses segment ends
+  task automatic test_fit_detour();
+    int queue = 8;
+    int p = 1;
+    set_pool(1, 1023);
+    egress_stall[queue] = 1;
+    be_expect(p, queue, 382, PlaceFixed, "fit, fixed 1");
+    be_expect(p, queue, 382, PlaceFixed, "fit, fixed 2");
+    be_expect(p, queue, 236, PlaceFixed, "fit, fixed 3");
+    be_expect(p, queue, 40, PlaceDetour, "fit, 40 words over 24 free");
+    be_expect(p, queue, 382, PlaceSegment, "fit, segment 1");
+    be_expect(p, queue, 382, PlaceSegment, "fit, segment 2");
+    be_expect(p, queue, 300, PlaceContinue, "fit, across the end into a new segment");
+    expect_that(ctx_m[p].split == 220, "fit, split of the crossing frame");
+    release_frames(queue, 3);
+    expect_that(fixed_free(queue) == SegWords, "fit, fixed words released");
+    be_expect(p, queue, 382, PlaceSegment, "fit, segment 3");
+    be_expect(p, queue, 382, PlaceSegment, "fit, segment 4");
+    be_expect(p, queue, 300, PlaceReturn, "fit, across the end into the return point");
+    expect_that(ctx_m[p].split == 180 && ctx_m[p].second.start == 1000, "fit, return placement");
+    expect_that(record_m[queue].size() == 1 && held_m[queue] == 2, "fit, record and segments");
+    be_expect(p, queue, 100, PlaceFixed, "fit, fixed after the return");
+    drain(queue);
+    expect_that(held_m[queue] == 0 && record_m[queue].size() == 0, "fit, all released");
+  endtask
+
+  // a frame that ends exactly at a segment end leaves the continuation to the next frame
+  task automatic test_exact_end();
+    int queue = 9;
+    int p = 2;
+    int seg;
+    int returns;
+    set_pool(1, 1023);
+    egress_stall[queue] = 1;
+    be_expect(p, queue, 382, PlaceFixed, "exact, fixed 1");
+    be_expect(p, queue, 382, PlaceFixed, "exact, fixed 2");
+    be_expect(p, queue, 236, PlaceFixed, "exact, fixed 3");
+    be_expect(p, queue, 40, PlaceDetour, "exact, detour");
+    seg = queue_m[queue].seg;
+    be_expect(p, queue, 382, PlaceSegment, "exact, segment 1");
+    be_expect(p, queue, 382, PlaceSegment, "exact, segment 2");
+    be_expect(p, queue, 220, PlaceSegment, "exact, to the segment end");
+    expect_that(queue_m[queue].offset == SegWords && !pool_link[seg].set, "exact, open link");
+    steps(3);
+    expect_that(!pool_link[seg].set, "exact, link stays open");
+    be_expect(p, queue, 50, PlaceContinue, "exact, next frame decides the continuation");
+    expect_that(ctx_m[p].split == 0 && pool_link[seg].set && !pool_link[seg].ret,
+                "exact, continuation set");
+
+    // the open end of a drained queue goes with the idle return
+    be_expect(p, queue, 382, PlaceSegment, "exact, second segment 1");
+    be_expect(p, queue, 382, PlaceSegment, "exact, second segment 2");
+    be_expect(p, queue, 210, PlaceSegment, "exact, second segment end");
+    expect_that(queue_m[queue].offset == SegWords, "exact, second segment full");
+    returns = n_idle_return;
+    drain(queue);
+    expect_that(n_idle_return == returns + 1 && held_m[queue] == 0, "exact, idle return");
+  endtask
+
+  // two detour records, and a third detour refused as be_full
+  task automatic test_two_records();
+    int queue = 10;
+    int p = 3;
+    set_pool(1, 1023);
+    egress_stall[queue] = 1;
+    be_expect(p, queue, 382, PlaceFixed, "records, fixed 1");
+    be_expect(p, queue, 382, PlaceFixed, "records, fixed 2");
+    be_expect(p, queue, 236, PlaceFixed, "records, fixed 3");
+    be_expect(p, queue, 40, PlaceDetour, "records, first detour");
+    release_frames(queue, 3);
+    be_expect(p, queue, 382, PlaceSegment, "records, segment 1");
+    be_expect(p, queue, 382, PlaceSegment, "records, segment 2");
+    be_expect(p, queue, 300, PlaceReturn, "records, first return");
+    be_expect(p, queue, 382, PlaceFixed, "records, fixed 4");
+    be_expect(p, queue, 382, PlaceFixed, "records, fixed 5");
+    be_expect(p, queue, 300, PlaceDetour, "records, second detour");
+    expect_that(record_m[queue].size() == 2, "records, two in use");
+    be_expect(p, queue, 382, PlaceSegment, "records, second segment 1");
+    be_expect(p, queue, 382, PlaceReturn, "records, second return");
+    expect_that(fixed_free(queue) == 140, "records, fixed free words");
+    be_refused(p, queue, 382, RsvQueueFull, "records, no third detour");
+    be_expect(p, queue, 140, PlaceFixed, "records, the rest of the fixed segment");
+    drain(queue);
+    expect_that(held_m[queue] == 0 && record_m[queue].size() == 0, "records, all released");
+  endtask
+
+  // every segment taken: pool_full while the pool is on, be_full while it is off
+  task automatic test_pool_full();
+    int probe = 15;
+    int guard = 0;
+    set_pool(1, 1023);
+    egress_stall[probe] = 1;
+    be_expect(4, probe, 382, PlaceFixed, "pool full, probe fixed 1");
+    be_expect(4, probe, 382, PlaceFixed, "pool full, probe fixed 2");
+    be_expect(4, probe, 236, PlaceFixed, "pool full, probe fixed 3");
+
+    // with threshold 0 every frame after the first wants the pool
+    set_pool(1, 0);
+    for (int k = 0; k < 4; k++) egress_stall[11+k] = 1;
+    while (free_count() > 0) begin
+      for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
+      settle();
+      guard++;
+      expect_that(guard < 60, "pool full, pool did not fill");
+    end
+    expect_that(pool_status.in_use == seg_count_t'(S) && !pool_free_valid, "pool full, in use");
+    be_refused(4, probe, 40, RsvPoolFull, "pool full, detour without a free segment");
+    set_pool(0, 0);
+    be_refused(4, probe, 40, RsvQueueFull, "pool full, pool off");
+    set_pool(1, 1023);
+    be_expect(4, probe, 24, PlaceFixed, "pool full, exact fixed fit");
+    be_refused(4, probe, 1, RsvPoolFull, "pool full, fixed segment full and above 1023");
+    set_pool(1, 0);
+    for (int k = 0; k < 4; k++) drain(11 + k);
+    drain(probe);
+    expect_that(free_count() == S, "pool full, every segment back");
+  endtask
+
+  // 412 unread words in the pool segment and 650 in the fixed segment
+  task automatic test_fixed_room();
+    int queue = 3;
+    int p = 9;
+    set_pool(1, 1023);
+    egress_stall[queue] = 1;
+    be_expect(p, queue, 382, PlaceFixed, "fixed room, fixed 1");
+    be_expect(p, queue, 382, PlaceFixed, "fixed room, fixed 2");
+    be_expect(p, queue, 236, PlaceFixed, "fixed room, fixed 3");
+    be_expect(p, queue, 306, PlaceDetour, "fixed room, detour");
+    be_expect(p, queue, 306, PlaceSegment, "fixed room, segment 1");
+    be_expect(p, queue, 412, PlaceSegment, "fixed room, segment end");
+    release_frames(queue, 3);
+    be_expect(p, queue, 382, PlaceReturn, "fixed room, return with nothing in the segment");
+    expect_that(ctx_m[p].split == 0, "fixed room, whole frame at the return point");
+    be_expect(p, queue, 268, PlaceFixed, "fixed room, fixed 4");
+    release_frames(queue, 2);
+    expect_that(distance(release_m[queue], ptr_m[queue]) == 1062 && fixed_free(queue) == 374,
+                "fixed room, 412 + 650 unread words");
+    set_pool(0, ThresholdReset);
+    be_refused(p, queue, 382, RsvQueueFull, "fixed room, 382 words over 374 free");
+    set_pool(1, ThresholdReset);
+    be_expect(p, queue, 382, PlaceDetour, "fixed room, second detour instead");
+    drain(queue);
+  endtask
+
+  // C4: the second of two back-to-back requests sees the first one's placement
+  task automatic test_forward_queue();
+    int queue = 13;
+    set_pool(1, 1023);
+    egress_stall[queue] = 1;
+    be_expect(11, queue, 382, PlaceFixed, "C4, fixed 1");
+    be_expect(11, queue, 382, PlaceFixed, "C4, fixed 2");
+    be_expect(11, queue, 236, PlaceFixed, "C4, fixed 3");
+    be_frame(11, portmap_t'(1) << queue, 40);
+    step();
+    be_frame(12, portmap_t'(1) << queue, 60);
+    settle();
+    expect_that(place_m[11] == PlaceDetour && place_m[12] == PlaceSegment, "C4, placements");
+    expect_that(
+        ctx_m[12].first.pool && ctx_m[12].first.start == 40 &&
+                ctx_m[12].first.seg == ctx_m[11].first.seg,
+        "C4, second frame after the first");
+    drain(queue);
+  endtask
+
+  // C5: two grants in consecutive cycles take different segments
+  task automatic test_live_shared();
+    set_pool(1, 1023);
+    for (int q = 14; q <= 15; q++) begin
+      egress_stall[q] = 1;
+      be_expect(13, q, 382, PlaceFixed, "C5, fixed 1");
+      be_expect(13, q, 382, PlaceFixed, "C5, fixed 2");
+      be_expect(13, q, 236, PlaceFixed, "C5, fixed 3");
+    end
+    be_frame(13, portmap_t'(1) << 14, 40);
+    step();
+    be_frame(14, portmap_t'(1) << 15, 40);
+    settle();
+    expect_that(place_m[13] == PlaceDetour && place_m[14] == PlaceDetour, "C5, both detour");
+    expect_that(record_m[14][0].first != record_m[15][0].first, "C5, distinct segments");
+    drain(14);
+    drain(15);
+  endtask
+
+  // C6: a release in the decision cycle brings the queue below its threshold
+  task automatic test_live_release();
+    int queue = 6;
+    int p = 15;
+    int guard = 0;
+    drain(queue);
+    set_pool(1, ThresholdReset);
+    egress_stall[queue] = 1;
+    be_expect(p, queue, 382, PlaceFixed, "C6, fixed 1");
+    be_expect(p, queue, 382, PlaceFixed, "C6, fixed 2");
+    be_frame(p, portmap_t'(1) << queue, 20);
+    while (!be_pipe_m[0].valid) begin
+      step();
+      guard = wait_guard(guard);
+    end
+    egress_credit[queue] = 1;
+    step();
+    expect_that(distance(release_m[queue], ptr_m[queue]) == 382, "C6, release at the decision");
+    be_wait(p);
+    expect_that(place_m[p] == PlaceFixed, "C6, frame stays in the fixed segment");
+    be_expect(p, queue, 400 - 65, PlaceFixed, "C6, below the threshold");
+    be_expect(p, queue, 20, PlaceDetour, "C6, above the threshold");
+    drain(queue);
+  endtask
+
+  // C7: the idle return waits for a request of its queue in the pipeline
+  task automatic test_idle_interlock();
+    int queue = 4;
+    int p = 10;
+    int guard = 0;
+    int returns;
+    set_pool(1, 0);
+    egress_stall[queue] = 1;
+    be_expect(p, queue, 20, PlaceFixed, "C7, fixed");
+    be_expect(p, queue, 20, PlaceDetour, "C7, detour");
+    idle_block[queue] = 1;
+    release_frames(queue, 2);
+    steps(3);
+    expect_that(queue_m[queue].in_pool && release_m[queue] == ptr_m[queue], "C7, drained");
+
+    // idle seen while the request is in stage 1 and stage 2
+    returns = n_idle_return;
+    be_frame(p, portmap_t'(1) << queue, 20);
+    while (!be_pipe_m[0].valid) begin
+      step();
+      guard = wait_guard(guard);
+    end
+    idle_block[queue] = 0;
+    be_wait(p);
+    expect_that(place_m[p] == PlaceSegment && n_idle_return == returns, "C7, held off");
+    release_frames(queue, 1);
+    steps(3);
+    expect_that(n_idle_return == returns + 1 && !queue_m[queue].in_pool, "C7, returned after");
+
+    // a request taken in the cycle of the return finds the fixed segment
+    be_expect(p, queue, 20, PlaceFixed, "C7, fixed again");
+    be_expect(p, queue, 20, PlaceDetour, "C7, detour again");
+    idle_block[queue] = 1;
+    release_frames(queue, 2);
+    steps(3);
+    idle_block[queue] = 0;
+    step();
+    returns = n_idle_return;
+    be_frame(p, portmap_t'(1) << queue, 20);
+    step();
+    expect_that(obs_idle_return[queue] && n_idle_return == returns + 1, "C7, return at the take");
+    be_wait(p);
+    expect_that(place_m[p] == PlaceFixed, "C7, placed after the return");
+    drain(queue);
+  endtask
+
   // multicast is refused while the ring is off
   task automatic test_multicast();
     be_frame(9, portmap_t'(3), 20);
@@ -897,6 +1638,7 @@ module tb_mtm_reserve;
   endtask
 
   initial begin
+    static int thresholds[5] = '{0, 300, ThresholdReset, 900, 1023};
     void'($urandom(Seed));
     rst_n = 1'b0;
     sched_req = '0;
@@ -904,11 +1646,16 @@ module tb_mtm_reserve;
     wr_req = '0;
     rd_busy = '0;
     release_pos = '0;
+    pool_cfg = '0;
+    be_read_evt = '0;
+    be_idle = '0;
     cycle = 0;
     checks = 0;
+    running = 0;
     generate_on = 0;
     busy_random = 0;
     busy_force = '0;
+    set_pool(1, ThresholdReset);
     for (int p = 0; p < N; p++) begin
       s_phase[p] = Idle;
       b_phase[p] = Idle;
@@ -917,15 +1664,18 @@ module tb_mtm_reserve;
       s_extra[p] = 0;
       s_extra_wait[p] = 0;
       b_hold[p] = 0;
+      idle_block[p] = 0;
     end
     for (int q = 0; q < NumQueues; q++) begin
-      egress_stall[q] = 0;
-      egress_rate[q]  = 50;
+      egress_stall[q]  = 0;
+      egress_rate[q]   = 50;
+      egress_credit[q] = 0;
     end
     model_reset();
     repeat (4) @(posedge clk);
     #1;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
+    running = 1'b1;
 
     test_collision();
     test_read_wins();
@@ -933,29 +1683,66 @@ module tb_mtm_reserve;
     test_room();
     test_late_rewrite();
     test_multicast();
+    test_threshold_detour();
+    test_fit_detour();
+    test_exact_end();
+    test_two_records();
+    test_fixed_room();
+    test_pool_full();
+    test_forward_queue();
+    test_live_shared();
+    test_live_release();
+    test_idle_interlock();
     $display("directed tests done at cycle %0d", cycle);
 
     for (int q = 0; q < NumQueues; q++) egress_rate[q] = (q % 5 == 0) ? 3 : 40;
     egress_rate[N+SlowDest] = 1;
     generate_on = 1;
     busy_random = 1;
-    steps(RandomCycles);
+    for (int k = 0; k < RandomCycles / 1000; k++) begin
+      set_pool($urandom_range(3) != 0, thresholds[$urandom_range(4)]);
+      for (int q = 0; q < N; q++) begin
+        idle_block[q]  = $urandom_range(7) == 0;
+        egress_rate[q] = $urandom_range(3) == 0 ? 0 : 40;
+      end
+      steps(1000);
+    end
     generate_on = 0;
     for (int p = 0; p < N; p++) begin
       s_hold[p] = 0;
       s_hold_rewrite[p] = 0;
       b_hold[p] = 0;
+      idle_block[p] = 0;
     end
     settle();
+    for (int q = 0; q < NumQueues; q++) begin
+      egress_rate[q] = 100;
+    end
+    for (int q = 0; q < N; q++) drain(q);
+    expect_that(free_count() == S, "segments left held after the drain");
 
     $display("cycles %0d checks %0d frames %0d", cycle, checks, n_frames);
     $display("collisions %0d read blocks %0d same-cycle queues %0d back-to-back %0d", n_collision,
              n_read_block, n_same_cycle, n_back_to_back);
-    $display("refused: scheduled full %0d scheduled busy %0d best-effort full %0d ring %0d",
-             n_sched_full, n_sched_busy, n_be_full, n_ring_drop);
+    $display(
+        "refused: scheduled full %0d scheduled busy %0d best-effort full %0d pool full %0d ring %0d",
+        n_sched_full, n_sched_busy, n_be_full, n_pool_full, n_ring_drop);
+    $display("placed: fixed %0d segment %0d detour %0d continue %0d return %0d",
+             n_place[PlaceFixed], n_place[PlaceSegment], n_place[PlaceDetour],
+             n_place[PlaceContinue], n_place[PlaceReturn]);
+    $display(
+        "exact ends %0d open decided %0d two records %0d idle returns %0d seg frees %0d retires %0d pool writes %0d",
+        n_exact_end, n_open_decided, n_two_records, n_idle_return, n_seg_free, n_retire,
+        n_pool_writes);
     expect_that(n_collision > 100 && n_read_block > 100 && n_same_cycle > 10, "coverage, writes");
     expect_that(n_back_to_back > 10 && n_sched_full > 10 && n_sched_busy > 10, "coverage, rsv");
     expect_that(n_be_full > 10 && n_ring_drop > 10 && n_age_saturated > 0, "coverage, refusals");
+    expect_that(n_pool_full > 0 && n_two_records > 0, "coverage, pool refusals");
+    expect_that(
+        n_place[PlaceDetour] > 100 && n_place[PlaceContinue] > 20 && n_place[PlaceReturn] > 20,
+        "coverage, placements");
+    expect_that(n_exact_end > 0 && n_open_decided > 0 && n_idle_return > 20 && n_retire > 20,
+                "coverage, segment ends");
     expect_that(n_frames > 1000, "coverage, frames");
     $display("PASS");
     $finish;
