@@ -216,9 +216,7 @@ package mtm_pkg;
     fix_count_t fixed_release;
   } be_read_evt_t;
 
-  typedef struct packed {
-    seg_count_t in_use;
-  } pool_status_t;
+  typedef struct packed {seg_count_t in_use;} pool_status_t;
 
   // egress to gate
   typedef struct packed {
@@ -299,7 +297,8 @@ package mtm_pkg;
     return row_t'(int'(v) >> FixedShift);
   endfunction
 
-  // word placement in a run, fixed or pool
+  // word placement in a run, fixed or pool; the return count takes no part
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bank_cmd_t run_place(queue_t q, run_t run, vpos_t v);
     vpos_t offset;
     bank_cmd_t cmd;
@@ -314,6 +313,7 @@ package mtm_pkg;
     cmd.row = fixed_row(offset);
     return cmd;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // words reserved for a frame, header included
   function automatic rsv_t words_of(len_t len_bytes);
