@@ -16,6 +16,13 @@ include dv/formal/formal.mk
 
 all: lint test elab
 
+.DEFAULT_GOAL := all
+
+# lint and elab take one core each and run beside the test runner
+ifneq ($(filter all test,$(or $(MAKECMDGOALS),all)),)
+MAKEFLAGS += -j3 --output-sync=target
+endif
+
 # lint: verilator -Wall and slang on each shipped build
 lint:
 	$(VERILATOR_LINT) -f $(RTL_LARGE) --top-module mtm_top
