@@ -68,6 +68,19 @@ The test command, which CI runs, is
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | Yosys and OpenSTA on the large build at the slow corner (outside CI) |
 
+Lint and elab run beside the test runner, and the command fails when any of
+the three fails. The runner builds each testbench once and starts the longest
+chains of build and run first, ordered by the wall seconds of an earlier run
+in `dv/tests/run_seconds.txt`. A test that is not listed there is started
+early. The runner, `python3 dv/run_tests.py`, takes these options:
+
+| option | effect |
+| --- | --- |
+| `--only REGEX` | runs the tests whose names match |
+| `--jobs N` | cores for builds and runs together, all cores by default |
+| `--build-dir DIR` | build and log folder, `MTM_BUILD_DIR` or else `build/test` |
+| `--timeout SECONDS` | wall time after which a run fails, 1800 by default |
+
 The specification is `doc/interface.rst`, the design review is
 `doc/design_review.rst` and the protocol models are described in
 `doc/protocol_model.rst`.
