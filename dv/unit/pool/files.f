@@ -1,0 +1,3 @@
+rtl/mtm_pkg.sv
+rtl/mtm_pool.sv
+dv/unit/pool/tb_mtm_pool.sv
