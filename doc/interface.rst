@@ -382,11 +382,19 @@ outstanding, no best-effort frame in progress at its egress, and no
 reservation for the queue in the reservation pipeline), both positions move
 to the return point of its detour: the vpos stays, the next fixed word is at
 offset ``return count mod SegWords``, the detour record is retired and the
-segment is released. An idle queue therefore holds no pool segment.
+segment is released. An idle queue therefore holds no pool segment. A
+request is in the reservation pipeline from the cycle after its
+acknowledgement up to the cycle in which its placement is decided, which is
+two cycles after the acknowledgement and one cycle before the response. A
+request acknowledged in the cycle of the return is therefore placed after it.
 
 A released segment is free for decisions from the cycle after its release.
 At most one segment is granted a cycle, because the reservation pipeline
 decides one frame a cycle. Several segments can be released in one cycle.
+A placement decided in a cycle uses the release position and the fixed words
+released of that cycle. A segment released in that cycle still counts in h,
+and a detour record retired in that cycle no longer counts against the limit
+of two records.
 
 Clearing ``POOL_CFG.ENABLE`` stops new detours and new continuations into
 the pool. Frames already placed in the pool are read as usual, and a queue in
