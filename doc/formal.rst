@@ -113,7 +113,95 @@ Running
 its one-line fault and expects the named task to fail. ``reach`` checks that
 the covers are reachable.
 
+Top-level checker
+-----------------
+
 ``mtm_core_checker`` carries the same properties as concurrent assertions in
-terms of the ports of the core, for the top-level tests. It keeps a shadow of
-every bank word, held from its write until the release point passes it.
-``mtm_core_bind.sv`` binds it into ``mtm_top``.
+terms of the signals between the ingress, reserve, bank array and egress, and
+``mtm_core_bind.sv`` binds it into ``mtm_top`` in every top-level test of the
+large and small builds. It keeps a shadow of every bank word, held from its
+write until the release point passes it, and compares every read word with
+the shadow two cycles after the read command.
+
+``make checker-faults`` shows that each assertion can fire. For each row of
+``checker_faults.txt`` it copies the RTL and testbench, replaces one line,
+builds the small-build testbench with the options of ``dv/run_tests.py`` and
+runs the named top-level test. The row passes when the test prints the named
+assertion of ``u_core_checker``. The runs raise the Verilator and testbench
+error limits, so that every assertion of the failing cycle is printed, and
+they compile the generated C++ without optimization. The unfaulted copy is
+built and run first, and its tests must pass with the checker silent.
+
+The table gives the run of ``make checker-faults CHECKER_COMMIT=40ae296``.
+The RTL of that commit was used because the tree did not build while the pool
+unit was being added. Cycles count from time zero, reset included. In every
+row the named assertion fired in the first cycle in which any assertion
+fired. The unfaulted ``smoke.small`` and ``review.small`` passed with the
+checker silent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Fault
+     - Test
+     - Result
+   * - ``WriteOnlyGranted``
+     - ``mtm_reserve_arb``: the grant ignores ``live_i``
+     - ``smoke.small``
+     - fires at cycle 12, with ``OneWritePerBank`` in the same cycle
+   * - ``NoWriteOnReadBank``
+     - ``mtm_bankarray``: ``rd_busy_o`` held low
+     - ``smoke.small``
+     - fires at cycle 174
+   * - ``OneWritePerBank``
+     - ``mtm_reserve_arb``: a younger write never loses its bank
+     - ``review.small``
+     - fires at cycle 20332
+   * - ``GrantInBound``
+     - ``mtm_bankarray``: bank 2(N + 2) always reported read
+     - ``review.small``
+     - fires at cycle 28613
+   * - ``ReadValue``
+     - ``mtm_bankarray``: the read crossbar selects the neighbouring bank
+     - ``smoke.small``
+     - fires at cycle 176
+   * - ``ReadHeldWord``
+     - ``mtm_reserve_age``: ``older_o`` inverted
+     - ``review.small``
+     - fires at cycle 20333
+   * - ``WriteOnFreeWord``
+     - ``mtm_reserve_sched``: same-cycle reservations all placed at the
+       reservation position
+     - ``review.small``
+     - fires at cycle 20333
+   * - ``RewriteOnHeldHeader``
+     - ``mtm_reserve``: a rewrite goes to the next word instead of the header
+     - ``smoke.small``
+     - fires at cycle 457
+   * - ``WriteOwnClassBank``
+     - ``mtm_reserve``: every write placed in the scheduled queue
+     - ``smoke.small``
+     - fires at cycle 172
+   * - ``RoomBound``
+     - ``mtm_reserve_sched``: scheduled reservations accepted without room
+     - ``review.small``
+     - fires at cycle 25671
+   * - ``FrontierBehindRsvPtr``
+     - ``mtm_reserve_sched``: the reservation position advanced one word short
+     - ``smoke.small``
+     - fires at cycle 458
+   * - ``RsvPtrForward``
+     - ``mtm_reserve_sched``: an idle scheduled queue's reservation position
+       falls back to its release position
+     - ``smoke.small``
+     - fires at cycle 244
+   * - ``ReleaseForward``
+     - ``mtm_egress``: the release position one word behind the header
+     - ``smoke.small``
+     - fires at cycle 175
+
+Every assertion of the checker fired through a one-line fault. The faults in
+``mtm_reserve`` and ``mtm_egress`` name lines of the version without pool
+segments. A row whose line is no longer found once fails the target, so such a
+row must be moved to the new line before the target passes again.

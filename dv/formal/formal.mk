@@ -1,7 +1,7 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
 FORMAL_TASKS := words_bmc value_bmc order_bmc banks_pdr grant_bmc reach
 
-.PHONY: formal formal-faults $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal formal-faults checker-faults $(addprefix formal-,$(FORMAL_TASKS))
 
 # every task must pass, so a failed or undecided proof fails the target
 formal: $(addprefix formal-,$(FORMAL_TASKS))
@@ -16,3 +16,10 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 formal-faults:
 	@mkdir -p $(FORMAL_DIR)
 	TMPDIR=/tmp python3 dv/formal/run_faults.py $(FORMAL_DIR)
+
+# each one-line fault of dv/formal/checker_faults.txt must fire its checker assertion in a
+# top-level test, outside CI (CHECKER_COMMIT takes the RTL and testbench from a commit)
+checker-faults:
+	@mkdir -p $(FORMAL_DIR)
+	python3 dv/formal/run_faults.py --checker $(FORMAL_DIR)/checker \
+	  $(if $(CHECKER_COMMIT),--commit $(CHECKER_COMMIT))

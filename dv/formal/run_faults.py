@@ -1,33 +1,56 @@
 #!/usr/bin/env python3
-"""Apply each one-line fault of faults.txt to a copy of the RTL and expect its proof to fail."""
+"""Apply each one-line fault to a copy of the RTL and expect its proof or checker assertion to fail."""
+import argparse
+import filecmp
+import re
 import shlex
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
+sys.dont_write_bytecode = True
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+TOP_FILES = run_tests.TOP_FILES
+SIM_TIMEOUT = 900
+# testbench clock period in simulation time units
+CLOCK_PERIOD = 16
+
+# The product assertions and the testbench stop at their first error by default. The fault runs
+# raise both limits so that every assertion of the failing cycle is printed.
+FAULT_PLUSARGS = ["+verilator+error+limit+1000000", "+max_errors=1000000"]
 
 
-def main():
-    out = Path(sys.argv[1]).resolve()
-    only = sys.argv[2:]
-    caught = 0
-    rows = [shlex.split(line) for line in (HERE / "faults.txt").read_text().splitlines()
+def read_rows(path):
+    return [shlex.split(line) for line in path.read_text().splitlines()
             if line.strip() and not line.startswith("#")]
-    rows = [row for row in rows if not only or row[0] in only]
+
+
+def apply_fault(work, path, old, new):
+    target = work / path
+    text = target.read_text()
+    if text.count(old) != 1:
+        return False
+    target.write_text(text.replace(old, new))
+    return True
+
+
+def run_proofs(out, only):
+    caught = 0
+    rows = [row for row in read_rows(HERE / "faults.txt") if not only or row[0] in only]
     for name, task, path, old, new in rows:
         work = out / f"fault_{name}"
         shutil.rmtree(work, ignore_errors=True)
         shutil.copytree(ROOT / "rtl", work / "rtl")
         shutil.copytree(HERE, work / "dv" / "formal")
-        target = work / path
-        text = target.read_text()
-        if text.count(old) != 1:
+        if not apply_fault(work, path, old, new):
             print(f"{name}: line not found once in {path}")
             return 1
-        target.write_text(text.replace(old, new))
         log = out / f"fault_{name}.log"
         with open(log, "w") as handle:
             result = subprocess.run(["sby", "-f", "-d", str(work / "run"), "mtm_formal.sby", task],
@@ -37,6 +60,175 @@ def main():
         caught += failed
         print(f"{name}: {task} {'fails as expected' if failed else 'NOT CAUGHT'} (rc {result.returncode})")
     return 0 if caught == len(rows) else 1
+
+
+# checker faults
+
+def verilator_args(build):
+    args = list(run_tests.VERILATOR)
+    jobs = args.index("-j")
+    args[jobs + 1] = "2"
+    # --binary less its --build, and one object per generated file, so that a fault build
+    # recompiles only the generated files that its line changes. The C++ is compiled without
+    # optimization because compile time, not run time, dominates these short runs.
+    binary = args.index("--binary")
+    args[binary:binary + 1] = ["--main", "--exe"]
+    args += ["--output-groups", "0", "-CFLAGS", "-O0"]
+    return args + ["-f", TOP_FILES[build], "-f", "dv/tb/files.f", "--top-module", "tb_top"]
+
+
+def verilate(work, build, log, reuse=None):
+    """Verilate and compile in work/obj_<build>; reuse the objects of files equal to reuse's."""
+    obj = work / f"obj_{build}"
+    if reuse is not None:
+        shutil.rmtree(obj, ignore_errors=True)
+        shutil.copytree(reuse, obj, symlinks=True)
+    with open(log, "w") as handle:
+        result = subprocess.run(verilator_args(build) +
+                                ["-Mdir", obj.name, "-o", "sim"],
+                                cwd=work, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            return None
+        if reuse is not None:
+            # a generated file equal to the reused one gets its old time back, so make keeps its object
+            for path in obj.iterdir():
+                old = reuse / path.name
+                if path.is_file() and old.is_file() and path.suffix in (".cpp", ".h", ".mk") and \
+                        filecmp.cmp(path, old, shallow=False):
+                    shutil.copystat(old, path)
+        handle.flush()
+        result = subprocess.run(["make", "-C", obj.name, "-f", "Vtb_top.mk", "-j", "2"],
+                                cwd=work, stdout=handle, stderr=subprocess.STDOUT)
+    return obj / "sim" if result.returncode == 0 else None
+
+
+CHECKER_LINE = re.compile(r"assertion (\w+) failed in (\S*u_core_checker\S*)")
+ANY_LINE = re.compile(r"assertion (\w+) failed in (\S+)")
+
+
+def simulate(work, binary, test, plusargs, log, stop_on=None):
+    """Run one test; with stop_on, end the run once that checker assertion has been printed."""
+    first = None
+    first_checker = None
+    seen = False
+    passed = False
+    with open(log, "w") as handle:
+        process = subprocess.Popen([str(binary)] + plusargs, cwd=work, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace")
+        timer = threading.Timer(SIM_TIMEOUT, process.kill)
+        timer.start()
+        for line in process.stdout:
+            handle.write(line)
+            match = ANY_LINE.search(line)
+            if match and first is None:
+                first = f"{match.group(1)} in {match.group(2)}"
+            match = CHECKER_LINE.search(line)
+            if match:
+                if first_checker is None:
+                    first_checker = match.group(1)
+                if match.group(1) == stop_on:
+                    stamp = re.match(r"\[(\d+)\]", line)
+                    seen = f"cycle {int(stamp.group(1)) // CLOCK_PERIOD}" if stamp else "unknown cycle"
+                    break
+            if re.match(rf"TEST {re.escape(test.split('.')[0])} PASS", line):
+                passed = True
+        timer.cancel()
+        if process.poll() is None:
+            process.kill()
+        process.wait()
+    return {"first": first, "first_checker": first_checker, "seen": seen, "passed": passed,
+            "rc": process.returncode}
+
+
+def test_table(source):
+    tests = {}
+    for path in sorted((source / "dv" / "tests" / "top").glob("*.txt")):
+        for row in run_tests.read_list(path):
+            tests[row[0]] = (row[1], row[2:])
+    return tests
+
+
+def copy_source(source, work):
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    shutil.copytree(source / "rtl", work / "rtl")
+    for part in ("tb", "formal", "tests"):
+        shutil.copytree(source / "dv" / part, work / "dv" / part)
+
+
+def run_checker(out, only, commit):
+    out.mkdir(parents=True, exist_ok=True)
+    source = ROOT
+    if commit:
+        source = out / f"source_{commit}"
+        shutil.rmtree(source, ignore_errors=True)
+        source.mkdir(parents=True)
+        archive = subprocess.run(["git", "-C", str(ROOT), "archive", commit, "rtl", "dv"],
+                                 stdout=subprocess.PIPE, check=True)
+        subprocess.run(["tar", "-x", "-C", str(source)], input=archive.stdout, check=True)
+    rows = [row for row in read_rows(HERE / "checker_faults.txt") if not only or row[0] in only]
+    tests = test_table(source)
+    for row in rows:
+        if row[2] not in tests:
+            print(f"{row[0]}: test {row[2]} is not in the test lists")
+            return 1
+
+    # unfaulted build of each needed build, and its tests must pass with a silent checker
+    base = out / "checker_base"
+    copy_source(source, base)
+    builds = {}
+    ok = True
+    for build in sorted({tests[row[2]][0] for row in rows}):
+        binary = verilate(base, build, out / f"checker_base_{build}.build.log")
+        if binary is None:
+            print(f"base {build}: build failed, see {out / f'checker_base_{build}.build.log'}")
+            return 1
+        builds[build] = base / f"obj_{build}"
+    for test in sorted({row[2] for row in rows}):
+        build, plusargs = tests[test]
+        result = simulate(base, builds[build] / "sim", test, plusargs + FAULT_PLUSARGS,
+                          out / f"checker_base_{test}.log")
+        clean = result["passed"] and result["first"] is None and result["rc"] == 0
+        ok &= clean
+        print(f"base {test}: {'passes, checker silent' if clean else 'FAILS'}"
+              f"{'' if result['first'] is None else ', first assertion ' + result['first']}")
+
+    # one copy and build per fault
+    for name, prop, test, path, old, new in rows:
+        build, plusargs = tests[test]
+        work = out / f"checker_{name}"
+        copy_source(source, work)
+        if not apply_fault(work, path, old, new):
+            print(f"{name}: line not found once in {path}")
+            ok = False
+            continue
+        binary = verilate(work, build, out / f"checker_{name}.build.log", reuse=builds[build])
+        if binary is None:
+            print(f"{name}: build failed, see {out / f'checker_{name}.build.log'}")
+            ok = False
+            continue
+        result = simulate(work, binary, test, plusargs + FAULT_PLUSARGS,
+                          out / f"checker_{name}.log", stop_on=prop)
+        ok &= bool(result["seen"])
+        print(f"{name}: {test} "
+              f"{'fires ' + prop + ' at ' + result['seen'] if result['seen'] else 'NOT CAUGHT by ' + prop}"
+              f" (first checker assertion {result['first_checker']}, first assertion {result['first']})")
+        shutil.rmtree(work / f"obj_{build}", ignore_errors=True)
+    return 0 if ok else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("out", type=Path)
+    parser.add_argument("names", nargs="*")
+    parser.add_argument("--checker", action="store_true",
+                        help="top-level tests against the checker faults")
+    parser.add_argument("--commit", help="take rtl/ and dv/ from this commit instead of the tree")
+    opts = parser.parse_args()
+    out = opts.out.resolve()
+    if opts.checker:
+        return run_checker(out, opts.names, opts.commit)
+    return run_proofs(out, opts.names)
 
 
 if __name__ == "__main__":
