@@ -23,6 +23,7 @@ FUNCTION = re.compile(r"^\S.*\) \{$")
 # testbench came to 150 MB of C++
 UNIT_FLAGS = ["--unroll-count", "1"]
 TOP_FILES = {"large": "rtl/mtm_large.f", "small": "rtl/mtm_small.f"}
+BUILD_STEPS = (".verilate", ".compile")
 SECONDS_FILE = ROOT / "dv" / "tests" / "run_seconds.txt"
 CYCLES = re.compile(r"\((\d+) cycles\)|^(?:ERROR )?cycle (\d+):", re.M)
 
@@ -200,7 +201,11 @@ def main():
     estimate = {}
     if SECONDS_FILE.exists():
         estimate = {row[0]: float(row[1]) for row in read_list(SECONDS_FILE)}
-    longest = max(estimate.values(), default=60.0)
+
+    def longest(step=None):
+        found = [value for key, value in estimate.items()
+                 if (key.endswith(step) if step else not key.endswith(BUILD_STEPS))]
+        return max(found, default=60.0)
 
     # collect tests
     tests = []
@@ -236,18 +241,19 @@ def main():
             top = args[args.index("--top-module") + 1]
             log = build_root / f"{target}.build.log"
             why = f"build failed, see {log_dir}/{target}.build.log"
-            first = Task(f"{target}.verilate", 1, estimate.get(f"{target}.verilate", longest),
+            first = Task(f"{target}.verilate", 1,
+                         estimate.get(f"{target}.verilate", longest(".verilate")),
                          lambda obj=obj, args=args, log=log, why=why:
                          (True, "") if verilate(obj, args, log) else (False, why),
                          kind="build")
             builds[target] = Task(f"{target}.compile", compile_cores,
-                                  estimate.get(f"{target}.compile", longest),
+                                  estimate.get(f"{target}.compile", longest(".compile")),
                                   lambda obj=obj, top=top, log=log, why=why:
                                   (True, "") if compile_model(obj, top, log, compile_cores)
                                   else (False, why),
                                   first, kind="build")
             tasks += [first, builds[target]]
-        tasks.append(Task(name, 1, estimate.get(name, longest),
+        tasks.append(Task(name, 1, estimate.get(name, longest()),
                           lambda obj=build_root / target, plusargs=plusargs, pattern=pattern,
                           log=build_root / f"{name}.log":
                           run(obj / "sim", plusargs, pattern, log, opts.timeout),
