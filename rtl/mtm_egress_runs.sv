@@ -10,13 +10,12 @@ module mtm_egress_runs
     input  link_t        [NumPoolSegs-1:0] link_i,
     input  logic                           idle_return_i,
     input  vpos_t                          ptr_i,
-    input  vpos_t                          ptr_new_i,
     input  logic                           ptr_load_i,
     input  logic                           hdr_issue_i,
     input  logic                           frame_i,
     input  vpos_t                          base_i,
     input  vpos_t                          next_i,
-    input  vpos_t                          next_new_i,
+    input  logic                           data_issue_i,
     input  vpos_t                          release_i,
     input  vpos_t                          release_new_i,
     output run_t                           ptr_run_o,
@@ -27,19 +26,26 @@ module mtm_egress_runs
 );
 
   run_t ptr_run_q, ptr_run_d;
+  logic ptr_from_frame_q, ptr_from_frame_d;
   run_t data_run_q, data_run_d;
   run_t frame_run_q, frame_run_d;
   run_t release_run_q, release_run_d;
   be_read_evt_t read_evt_q, read_evt_d;
 
+  run_t  ptr_base;
   run_t  ptr_run;
   run_t  home_run;
+  run_t  data_run_next;
+  run_t  data_run_same;
   run_t  release_run;
   link_t release_link;
   logic  release_follow;
 
-  // read position between frames, resolved for a header read
-  assign ptr_run = run_resolve(ptr_run_q, ptr_i, link_i, detour_i);
+  // A frame end, put-back or drop leaves the read position at most one segment end past the
+  // frame header. Its run is resolved from the header run in the next cycle, which keeps the
+  // link lookup off the issue path.
+  assign ptr_base = ptr_from_frame_q ? frame_run_q : ptr_run_q;
+  assign ptr_run = run_resolve(ptr_base, ptr_i, link_i, detour_i);
 
   // fixed run after an idle return, taken from the release run
   assign home_run = '{
@@ -49,28 +55,29 @@ module mtm_egress_runs
           ret_count: release_run_q.ret_count
       };
 
+  // both successors of the data run, so that the issue decision only selects
+  assign data_run_next = run_resolve(data_run_q, next_i + 1'b1, link_i, detour_i);
+  assign data_run_same = run_resolve(data_run_q, next_i, link_i, detour_i);
+
   // reader runs
   always_comb begin
     frame_run_d = frame_run_q;
     data_run_d  = data_run_q;
     if (hdr_issue_i) begin
       frame_run_d = ptr_run;
-      data_run_d  = run_resolve(ptr_run, next_new_i, link_i, detour_i);
+      data_run_d  = run_resolve(ptr_run, ptr_i + 1'b1, link_i, detour_i);
     end else if (frame_i && !ptr_load_i) begin
-      data_run_d = run_resolve(data_run_q, next_new_i, link_i, detour_i);
+      data_run_d = data_issue_i ? data_run_next : data_run_same;
     end
 
-    // a put-back or a drop reloads the position from the frame header
-    if (ptr_load_i) begin
-      ptr_run_d = run_resolve(frame_run_q, ptr_new_i, link_i, detour_i);
-    end else begin
-      ptr_run_d = ptr_run;
-    end
+    ptr_run_d = ptr_run;
+    ptr_from_frame_d = ptr_load_i;
 
     if (idle_return_i) begin
       frame_run_d = home_run;
-      data_run_d  = home_run;
-      ptr_run_d   = home_run;
+      data_run_d = home_run;
+      ptr_run_d = home_run;
+      ptr_from_frame_d = 1'b0;
     end
   end
 
@@ -105,12 +112,14 @@ module mtm_egress_runs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_run_q <= '0;
+      ptr_from_frame_q <= 1'b0;
       data_run_q <= '0;
       frame_run_q <= '0;
       release_run_q <= '0;
       read_evt_q <= '0;
     end else begin
       ptr_run_q <= ptr_run_d;
+      ptr_from_frame_q <= ptr_from_frame_d;
       data_run_q <= data_run_d;
       frame_run_q <= frame_run_d;
       release_run_q <= release_run_d;
@@ -142,7 +151,7 @@ module mtm_egress_runs
   `MTM_ASSERT(a_release_behind_read, vpos_not_behind(frame_i ? next_i : ptr_i, release_i))
   `MTM_ASSERT(a_release_behind_frame, frame_i |-> vpos_not_behind(base_i, release_i))
   `MTM_ASSERT(a_release_run_matches, !frame_i && (release_i == ptr_i) |-> run_same(release_run_q,
-                                                                                   ptr_run_q))
+                                                                                   ptr_base))
   `MTM_ASSERT(a_idle_return_pool, idle_return_i |-> release_run_q.pool)
 
 endmodule
