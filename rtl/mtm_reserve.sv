@@ -64,6 +64,9 @@ module mtm_reserve
   rsv_t      [   NumPorts-1:0]                  split_q;
   run_t      [   NumPorts-1:0]                  second_run_d;
   run_t      [   NumPorts-1:0]                  second_run_q;
+  bank_cmd_t [   NumPorts-1:0]                  be_word_d;
+  bank_cmd_t [   NumPorts-1:0]                  be_word_q;
+  bank_cmd_t [   NumPorts-1:0]                  be_following;
 
   vpos_t     [  NumQueues-1:0]                  rsv_ptr_d;
   vpos_t     [  NumQueues-1:0]                  rsv_ptr_q;
@@ -100,7 +103,6 @@ module mtm_reserve
   ctx_t      [   NumPorts-1:0]                  wr_ctx;
   queue_t    [   NumPorts-1:0]                  wr_queue;
   vpos_t     [   NumPorts-1:0]                  wr_vpos;
-  run_t      [   NumPorts-1:0]                  wr_run;
   bank_cmd_t [   NumPorts-1:0]                  wr_place;
   logic      [   NumPorts-1:0]                  wr_live;
   bank_t     [   NumPorts-1:0]                  wr_bank;
@@ -120,6 +122,16 @@ module mtm_reserve
 
   function automatic port_t port_of(int unsigned ctx);
     return port_t'(ctx % NumPorts);
+  endfunction
+
+  // word placement in the two runs of a best-effort frame
+  function automatic bank_cmd_t frame_place(port_t dest, run_t first, rsv_t split, run_t second,
+                                            vpos_t base, vpos_t vpos);
+    vpos_t offset;
+    run_t  run;
+    offset = vpos - base;
+    run = int'(offset) < int'(split) ? first : second;
+    return run_place(queue_of(ClassBestEffort, dest), run, vpos);
   endfunction
 
   // reservation paths
@@ -226,13 +238,12 @@ module mtm_reserve
       wr_vpos[p] = wr_req_i[p].rewrite ? base_q[wr_ctx[p]] : next_q[wr_ctx[p]];
       wr_live[p] = wr_req_i[p].valid && active_q[wr_ctx[p]] && !done_q[wr_ctx[p]] &&
           (wr_req_i[p].rewrite || next_q[wr_ctx[p]] != end_q[wr_ctx[p]]);
-      wr_run[p] = '0;
       if (wr_req_i[p].cls == ClassBestEffort) begin
-        wr_run[p] = vpos_t'(wr_vpos[p] - base_q[wr_ctx[p]]) < vpos_t'(split_q[p]) ? first_run_q[p] :
-            second_run_q[p];
+        wr_place[p] = be_word_q[p];
+      end else begin
+        wr_place[p] = run_place(wr_queue[p], '0, wr_vpos[p]);
       end
-      wr_place[p] = run_place(wr_queue[p], wr_run[p], wr_vpos[p]);
-      wr_bank[p]  = wr_place[p].bank;
+      wr_bank[p] = wr_place[p].bank;
     end
 
     for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -276,6 +287,7 @@ module mtm_reserve
     first_run_d = first_run_q;
     split_d = split_q;
     second_run_d = second_run_q;
+    be_word_d = be_word_q;
 
     for (int unsigned c = 0; c < NumContexts; c++) begin
       if (done_q[c]) begin
@@ -307,11 +319,26 @@ module mtm_reserve
       end
     end
 
+    // a best-effort write finds its bank and row in a register, placed when the word before it
+    // was granted, to keep the run select off the path to the bank arbitration
     for (int unsigned p = 0; p < NumPorts; p++) begin
+      be_following[p] = frame_place(dest_q[p], first_run_q[p], split_q[p], second_run_q[p],
+                                    base_q[p], next_q[p] + vpos_t'(1));
+      if (ctx_grant[ctx_of(ClassBestEffort, port_t'(p))]) begin
+        be_word_d[p] = be_following[p];
+      end
       if (created[ctx_of(ClassBestEffort, port_t'(p))]) begin
-        first_run_d[p]  = be_commit_first;
-        split_d[p]      = be_commit_split;
+        first_run_d[p] = be_commit_first;
+        split_d[p] = be_commit_split;
         second_run_d[p] = be_commit_second;
+        be_word_d[p] = frame_place(
+          be_commit_dest,
+          be_commit_first,
+          be_commit_split,
+          be_commit_second,
+          be_commit_base,
+          be_commit_base
+        );
       end
       if (ctx_grant[ctx_of(ClassScheduled, port_t'(p))] && wr_req_i[p].rewrite) begin
         final_hdr_d[p] = header_t'(wr_req_i[p].data);
@@ -337,6 +364,7 @@ module mtm_reserve
       first_run_q <= '0;
       split_q <= '0;
       second_run_q <= '0;
+      be_word_q <= '0;
       rsv_ptr_q <= '0;
     end else begin
       active_q <= active_d;
@@ -350,6 +378,7 @@ module mtm_reserve
       first_run_q <= first_run_d;
       split_q <= split_d;
       second_run_q <= second_run_d;
+      be_word_q <= be_word_d;
       rsv_ptr_q <= rsv_ptr_d;
     end
   end
@@ -426,8 +455,9 @@ module mtm_reserve
                 !wr_req_i[p].rewrite |-> next_q[wr_ctx[p]] != end_q[wr_ctx[p]])
     `MTM_ASSERT(NoBestEffortRewrite,
                 wr_req_i[p].valid && wr_req_i[p].cls == ClassBestEffort |-> !wr_req_i[p].rewrite)
-    `MTM_ASSERT(PoolRunOnlyBestEffort,
-                wr_gnt_o[p] && wr_run[p].pool |-> wr_req_i[p].cls == ClassBestEffort)
+    `MTM_ASSERT(PoolBankOnlyBestEffort,
+                wr_gnt_o[p] && wr_cmd_o[p].bank >= bank_t'(NumFixedBanks) |->
+                wr_req_i[p].cls == ClassBestEffort)
     `MTM_ASSERT(WriteFromReleaseOn,
                 wr_gnt_o[p] |->
                 vpos_t'(wr_vpos[p] - release_i[wr_queue[p]]) <
@@ -474,8 +504,15 @@ module mtm_reserve
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_check_held
-    `MTM_ASSERT(WriteInHeldSegment,
-                wr_gnt_o[p] && wr_run[p].pool |-> holds_q[dest_q[p]][wr_run[p].seg])
+    seg_t write_seg;
+    assign write_seg = seg_t'((wr_cmd_o[p].bank - bank_t'(NumFixedBanks)) >> FixedShift);
+    `MTM_ASSERT(
+        WriteInHeldSegment,
+        wr_gnt_o[p] && wr_cmd_o[p].bank >= bank_t'(NumFixedBanks) |-> holds_q[dest_q[p]][write_seg])
+    `MTM_ASSERT(BestEffortWordPlaced,
+                wr_live[p] && wr_req_i[p].cls == ClassBestEffort |-> be_word_q[p] == frame_place(
+                    dest_q[p], first_run_q[p], split_q[p], second_run_q[p], base_q[p], wr_vpos[p]
+                ))
   end
 `endif
 
