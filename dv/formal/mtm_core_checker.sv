@@ -5,54 +5,151 @@ module mtm_core_checker
 #(
     parameter int unsigned GrantBound = NumContexts * (MaxFrameWords + 1)
 ) (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input wr_req_t   [ NumPorts-1:0] wr_req_i,
-    input logic      [ NumPorts-1:0] wr_gnt_i,
-    input bank_cmd_t [ NumPorts-1:0] wr_cmd_i,
-    input bank_cmd_t [ NumPorts-1:0] rd_cmd_i,
-    input word_t     [ NumPorts-1:0] rd_data_i,
-    input vpos_t     [NumQueues-1:0] frontier_i,
-    input vpos_t     [NumQueues-1:0] rsv_ptr_i,
-    input vpos_t     [NumQueues-1:0] release_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input wr_req_t      [   NumPorts-1:0] wr_req_i,
+    input logic         [   NumPorts-1:0] wr_gnt_i,
+    input bank_cmd_t    [   NumPorts-1:0] wr_cmd_i,
+    input bank_cmd_t    [   NumPorts-1:0] rd_cmd_i,
+    input word_t        [   NumPorts-1:0] rd_data_i,
+    input vpos_t        [  NumQueues-1:0] frontier_i,
+    input vpos_t        [  NumQueues-1:0] rsv_ptr_i,
+    input vpos_t        [  NumQueues-1:0] release_i,
+    input be_rsv_rsp_t  [   NumPorts-1:0] be_rsv_rsp_i,
+    input be_read_evt_t [   NumPorts-1:0] be_read_evt_i,
+    input logic                           pool_grant_i,
+    input port_t                          pool_grant_port_i,
+    input seg_t                           pool_free_seg_i,
+    input logic         [   NumPorts-1:0] pool_idle_free_i,
+    input seg_t         [   NumPorts-1:0] pool_idle_seg_i,
+    input egr_evt_t     [   NumPorts-1:0] egr_evt_i
 );
 
   localparam int unsigned WaitW = $clog2(GrantBound + 2);
   localparam int unsigned ReadLatency = 2;
 
-  function automatic logic bank_of_class(bank_t bank, class_e cls);
-    return (int'(bank) < NumFixedBanks) &&
-        (class_e'((int'(bank) >> FixedShift) >= NumPorts) == cls);
+  function automatic logic pool_bank(bank_t bank);
+    return int'(bank) >= NumFixedBanks;
   endfunction
 
-  // Every bank word is held from its write until the release point passes its position, so a
-  // write must find it free and a read must find it held.
+  function automatic seg_t seg_of_bank(bank_t bank);
+    return seg_t'((int'(bank) - NumFixedBanks) >> FixedShift);
+  endfunction
+
+  function automatic logic bank_of_class(bank_t bank, class_e cls);
+    return !pool_bank(bank) && (class_e'((int'(bank) >> FixedShift) >= NumPorts) == cls);
+  endfunction
+
+  // A bank word is held from its write until the release point passes it. Scheduled queues and
+  // the fixed segments of best-effort queues are released by position (vpos and fixed count), and
+  // a pool segment is released whole.
   logic [NumBanks-1:0][BankWords-1:0] held_q;
+  logic [NumBanks-1:0][BankWords-1:0] read_q;
   word_t [NumBanks-1:0][BankWords-1:0] shadow_q;
   vpos_t [NumQueues-1:0] release_q;
+  fix_count_t [NumPorts-1:0] fixed_release_q;
   word_t [NumPorts-1:0][ReadLatency-1:0] expect_q;
   logic [NumPorts-1:0][ReadLatency-1:0] expect_valid_q;
   logic [NumPorts-1:0][WaitW-1:0] wait_q;
+
+  // pool segment holders, and the destination of each best-effort write context
+  logic [NumPoolSegs-1:0] seg_held_q;
+  port_t [NumPoolSegs-1:0] seg_owner_q;
+  logic [NumPoolSegs-1:0] seg_dropped_q;
+  port_t [NumPorts-1:0] be_dest_q;
+
+  logic [NumPoolSegs-1:0] seg_unread;
+  int unsigned held_count[NumPorts];
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+      seg_unread[s] = 1'b0;
+      for (int unsigned b = 0; b < FixedBanks; b++) begin
+        seg_unread[s] |= |(held_q[NumFixedBanks+(s<<FixedShift)+b] &
+                           ~read_q[NumFixedBanks+(s<<FixedShift)+b]);
+      end
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      held_count[p] = 0;
+      for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+        if (seg_held_q[s] && seg_owner_q[s] == port_t'(p)) begin
+          held_count[p]++;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
         held_q[b] <= '0;
+        read_q[b] <= '0;
       end
       release_q <= '0;
+      fixed_release_q <= '0;
       expect_valid_q <= '0;
       wait_q <= '0;
+      seg_held_q <= '0;
+      seg_owner_q <= '0;
+      seg_dropped_q <= '0;
+      be_dest_q <= '0;
     end else begin
-      for (int unsigned q = 0; q < NumQueues; q++) begin
+      // release by position
+      for (int unsigned q = NumPorts; q < NumQueues; q++) begin
         for (vpos_t v = release_q[q]; v != release_i[q]; v++) begin
           held_q[fixed_bank(queue_t'(q), v)][fixed_row(v)] <= 1'b0;
         end
       end
       release_q <= release_i;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (fix_count_t c = fixed_release_q[p]; c != be_read_evt_i[p].fixed_release; c++) begin
+          held_q[fixed_bank(queue_of(ClassBestEffort, port_t'(p)), vpos_t'(c))][fixed_row(
+              vpos_t'(c))] <= 1'b0;
+        end
+        fixed_release_q[p] <= be_read_evt_i[p].fixed_release;
+      end
 
+      // release of pool segments
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+          if ((be_read_evt_i[p].seg_free && be_read_evt_i[p].seg == seg_t'(s)) ||
+              (pool_idle_free_i[p] && pool_idle_seg_i[p] == seg_t'(s))) begin
+            seg_held_q[s] <= 1'b0;
+            for (int unsigned b = 0; b < FixedBanks; b++) begin
+              held_q[NumFixedBanks+(s<<FixedShift)+b] <= '0;
+            end
+          end
+          if (egr_evt_i[p].too_long && seg_held_q[s] && seg_owner_q[s] == port_t'(p)) begin
+            seg_dropped_q[s] <= 1'b1;
+          end
+        end
+      end
+      if (pool_grant_i) begin
+        seg_held_q[pool_free_seg_i] <= 1'b1;
+        seg_owner_q[pool_free_seg_i] <= pool_grant_port_i;
+        seg_dropped_q[pool_free_seg_i] <= 1'b0;
+      end
+
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (be_rsv_rsp_i[p].valid && be_rsv_rsp_i[p].status == RsvOk) begin
+          for (int unsigned d = 0; d < NumPorts; d++) begin
+            if (be_rsv_rsp_i[p].accepted[d]) begin
+              be_dest_q[p] <= port_t'(d);
+            end
+          end
+        end
+      end
+
+      // writes and reads
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (rd_cmd_i[p].en) begin
+          read_q[rd_cmd_i[p].bank][rd_cmd_i[p].row] <= 1'b1;
+        end
+      end
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (wr_cmd_i[p].en) begin
           held_q[wr_cmd_i[p].bank][wr_cmd_i[p].row]   <= 1'b1;
+          read_q[wr_cmd_i[p].bank][wr_cmd_i[p].row]   <= 1'b0;
           shadow_q[wr_cmd_i[p].bank][wr_cmd_i[p].row] <= wr_req_i[p].data;
         end
         expect_valid_q[p] <= {expect_valid_q[p][ReadLatency-2:0], rd_cmd_i[p].en};
@@ -80,10 +177,19 @@ module mtm_core_checker
     `MTM_ASSERT(ReadValue,
                 expect_valid_q[p][ReadLatency-1] |-> rd_data_i[p] == expect_q[p][ReadLatency-1])
 
-    // bank use
+    // bank use, a pool bank belonging to the best-effort queue that holds its segment
     `MTM_ASSERT(WriteOnlyGranted, wr_cmd_i[p].en |-> wr_gnt_i[p] && wr_req_i[p].valid)
     `MTM_ASSERT(WriteOwnClassBank,
-                wr_cmd_i[p].en |-> bank_of_class(wr_cmd_i[p].bank, wr_req_i[p].cls))
+                wr_cmd_i[p].en && !pool_bank(wr_cmd_i[p].bank) |->
+                bank_of_class(wr_cmd_i[p].bank, wr_req_i[p].cls))
+    `MTM_ASSERT(WriteOwnSegment,
+                wr_cmd_i[p].en && pool_bank(wr_cmd_i[p].bank) |->
+                wr_req_i[p].cls == ClassBestEffort && seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] &&
+                seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p])
+    `MTM_ASSERT(ReadOwnSegment,
+                rd_cmd_i[p].en && pool_bank(rd_cmd_i[p].bank) |->
+                seg_held_q[seg_of_bank(rd_cmd_i[p].bank)] &&
+                seg_owner_q[seg_of_bank(rd_cmd_i[p].bank)] == port_t'(p))
     for (genvar o = 0; o < NumPorts; o++) begin : g_pair
       `MTM_ASSERT(NoWriteOnReadBank,
                   wr_cmd_i[p].en && rd_cmd_i[o].en |-> wr_cmd_i[p].bank != rd_cmd_i[o].bank)
@@ -93,14 +199,33 @@ module mtm_core_checker
       end
     end
 
+    // A segment is released only by its holder and with every word read. A segment that held a
+    // frame dropped as too long is exempt, because its data words are skipped unread.
+    `MTM_ASSERT(SegFreedEmpty,
+                be_read_evt_i[p].seg_free |->
+                seg_held_q[be_read_evt_i[p].seg] && seg_owner_q[be_read_evt_i[p].seg] == port_t'(p) &&
+                (!seg_unread[be_read_evt_i[p].seg] || seg_dropped_q[be_read_evt_i[p].seg]))
+    `MTM_ASSERT(IdleSegFreedEmpty,
+                pool_idle_free_i[p] |->
+                seg_held_q[pool_idle_seg_i[p]] && seg_owner_q[pool_idle_seg_i[p]] == port_t'(p) &&
+                (!seg_unread[pool_idle_seg_i[p]] || seg_dropped_q[pool_idle_seg_i[p]]))
+
     // a write waits a bounded time
     `MTM_ASSERT(GrantInBound, wait_q[p] < WaitW'(GrantBound))
   end
 
+  // a segment is granted only while no queue holds it
+  `MTM_ASSERT(GrantFreeSegment, pool_grant_i |-> !seg_held_q[pool_free_seg_i])
+
   // release, frontier and reservation pointer keep their order, so frames leave in the order
   // their positions were reserved
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
-    `MTM_ASSERT(RoomBound, vpos_t'(rsv_ptr_i[q] - release_i[q]) <= vpos_t'(SegWords))
+    if (q < NumPorts) begin : g_best_effort
+      `MTM_ASSERT(RoomBound, int'(vpos_t'(rsv_ptr_i[q] - release_i[q])) <=
+                  int'(SegWords) * (1 + held_count[q]))
+    end else begin : g_scheduled
+      `MTM_ASSERT(RoomBound, vpos_t'(rsv_ptr_i[q] - release_i[q]) <= vpos_t'(SegWords))
+    end
     `MTM_ASSERT(FrontierBehindRsvPtr,
                 vpos_t'(frontier_i[q] - release_i[q]) <= vpos_t'(rsv_ptr_i[q] - release_i[q]))
     `MTM_ASSERT(ReleaseForward, vpos_t'(release_i[q] - $past(release_i[q])) <= vpos_t'($past(

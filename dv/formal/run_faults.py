@@ -66,14 +66,15 @@ def run_proofs(out, only):
 
 def verilator_args(build):
     args = list(run_tests.VERILATOR)
-    jobs = args.index("-j")
-    args[jobs + 1] = "2"
-    # --binary less its --build, and one object per generated file, so that a fault build
-    # recompiles only the generated files that its line changes. The C++ is compiled without
-    # optimization because compile time, not run time, dominates these short runs.
-    binary = args.index("--binary")
-    args[binary:binary + 1] = ["--main", "--exe"]
-    args += ["--output-groups", "0", "-CFLAGS", "-O0"]
+    # verilate only, with one object per generated file, so that a fault build recompiles only
+    # the generated files that its line changes
+    if "--binary" in args:
+        binary = args.index("--binary")
+        args[binary:binary + 1] = ["--cc", "--exe", "--main"]
+    if "-j" in args:
+        jobs = args.index("-j")
+        del args[jobs:jobs + 2]
+    args += ["--output-groups", "0"]
     return args + ["-f", TOP_FILES[build], "-f", "dv/tb/files.f", "--top-module", "tb_top"]
 
 
@@ -97,7 +98,9 @@ def verilate(work, build, log, reuse=None):
                         filecmp.cmp(path, old, shallow=False):
                     shutil.copystat(old, path)
         handle.flush()
-        result = subprocess.run(["make", "-C", obj.name, "-f", "Vtb_top.mk", "-j", "2"],
+        # compile time, not run time, dominates these short runs, so nothing is optimized
+        result = subprocess.run(["make", "-C", obj.name, "-f", "Vtb_top.mk", "-j", "2",
+                                 "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"],
                                 cwd=work, stdout=handle, stderr=subprocess.STDOUT)
     return obj / "sim" if result.returncode == 0 else None
 
