@@ -19,9 +19,6 @@ CXX_OPT = "-O1"
 # many minutes to optimize and which cost little at run time
 CXX_SEQUENCE_OPT = "-O0"
 FUNCTION = re.compile(r"^\S.*\) \{$")
-# verilator inlines a task at every call, and with its loops unrolled the reserve unit
-# testbench came to 150 MB of C++
-UNIT_FLAGS = ["--unroll-count", "1"]
 TOP_FILES = {"large": "rtl/mtm_large.f", "small": "rtl/mtm_small.f"}
 BUILD_STEPS = (".verilate", ".compile")
 SECONDS_FILE = ROOT / "dv" / "tests" / "run_seconds.txt"
@@ -212,8 +209,7 @@ def main():
     for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
         unit = files.parent.name
         tests.append((f"unit_{unit}", f"unit_{unit}",
-                      UNIT_FLAGS + ["-f", str(files.relative_to(ROOT)),
-                                    "--top-module", f"tb_mtm_{unit}"],
+                      ["-f", str(files.relative_to(ROOT)), "--top-module", f"tb_mtm_{unit}"],
                       [], r"^PASS\b"))
     top_list = ROOT / "dv" / "tests" / "top" / "tests.txt"
     missing = [] if top_list.exists() else [("top_test_list", False, f"{top_list} missing")]
