@@ -70,8 +70,32 @@ Top-level tests
    * - ``counters``
      - every counter of this version driven by its own cause, clears
    * - ``registers``
-     - reset value and access type of every register, PSLVERR over the whole
-       address space
+     - reset value, access type and field mask of every register, PSLVERR
+       over the whole address space, POOL_CFG thresholds above 1023 refused,
+       queue watermarks after one frame per port and their restart, large
+       and small builds
+   * - ``regs_traffic``
+     - both watermarks of a port whose EGRESS_EN is clear against the words
+       each frame reserves, a restart while words are held, a queue pushed
+       above its threshold into two pool segments (POOL_STATUS and
+       POOL_WATERMARK), peaks kept and segments returned after the drain,
+       large and small builds
+   * - ``regs_latency``
+     - watermark reads and restarts swept in cycles around the reservation
+       of a scheduled frame (cycle c0 + 1), both cycles at each boundary
+       reached. A clear is swept across the frame_out increment of one
+       frame. The cycle in which an event counts is not seen at the ports,
+       so only a single turn from counted to cleared is checked there, and
+       the same-cycle outcome is left to ``unit_regs``.
+   * - ``counters_pool``
+     - the pool filled one frame at a time by four ports to four disabled
+       egress ports with POOL_CFG.THRESHOLD at 0, every placement and drop
+       against a hand calculation, pool_full until the fixed segments are
+       full and be_full with the pool disabled, large and small builds
+   * - ``reset_regs``
+     - reset in the middle of traffic with pool segments held, an APB read
+       and a beat on every port in the first cycle out of reset, the pool
+       and watermark registers and EGRESS_EN at their reset values
    * - ``header_map``
      - addresses of ``sw/mtm_regs.h`` against the register tables
    * - ``gate_schedule``
@@ -86,9 +110,67 @@ Top-level tests
    * - ``latency_gated``
      - scheduled latency with real gate lists: 11 cycles with the gate open,
        start at g + 8 after a closed gate
+   * - ``pool_regs``
+     - POOL_CFG reset value, field masks and refused partial writes
+   * - ``pool_threshold``
+     - design review case 17: a 382-word frame below the threshold with 328
+       fixed words free takes a pool segment, and is dropped as be_full with
+       the pool disabled
+   * - ``pool_room``
+     - design review case 1: a queue back from a detour with unread words in
+       both segments gets a frame that fits its capacity but not its 138 free
+       fixed words. It is dropped as pool_full while every other segment is
+       held and takes a new segment once two are free.
+   * - ``pool_idle``
+     - an idle queue in a pool segment, once with the continuation open at
+       the segment end, gives its segment back, shown by taking every segment
+       of the pool afterwards
+   * - ``pool_release``
+     - a pool segment released while the crossing frame of another queue
+       takes a new segment, arrival swept over 560 cycles in 10 steps
+   * - ``pool_c3``, ``pool_c5``, ``pool_c6``, ``pool_c7``
+     - Murphi counterexamples C3, C5, C6 and C7 on full segments (see below)
+   * - ``hotspot4``, ``hotspot8``
+     - the hot-spot workload of Switch Architecture with Banked Multi-port
+       Memory, section 4.2, with bias 4 and 8, the same traffic with the pool
+       disabled and enabled: loss with the pool at most half the loss without
 
 The bound checker ``dv/formal/mtm_core_checker.sv`` runs in every top-level
 test with the formal properties written as concurrent assertions.
+
+Pool decisions
+--------------
+
+The reference model applies the placement rules to every best-effort queue.
+The cycle of a reservation is not seen at the ports, so each frame gets a
+decision window. It opens in the cycle after the last ingress beat and closes
+4N + 32 cycles after the port's earlier frames could have been copied out at
+half a word a cycle. The release position lies between the end of the last frame
+whose last beat was taken 8 cycles earlier and the end of the frame after
+the one on the port. A disabled egress is taken to read nothing past the
+header of its head frame. The model tries every release position, pool
+setting and free-segment count that the window allows. A frame is placed for
+certain, dropped for certain with its cause, or free, and a free decision
+leaves its queue unknown until the queue has drained. Frames of two ports
+whose windows meet make their queue unknown as well.
+
+Frames placed for certain must arrive, and frames dropped for certain must
+not. At the end every ingress port must be able to assign its missing
+best-effort frames to staging_full, pool_full and be_full so that each
+frame's counter is one its decision allows. The directed pool tests space
+their frames so that each decision is exact and compare it with a hand
+calculation. Under the random loads of ``uniform90`` and the hot-spot tests
+the write contention breaks the windows, so only the counts are checked there.
+
+The protocol model's counterexamples are scaled to 1024-word segments as
+follows. C3 uses 768 fixed words, a detour of 1023 words, a frame that
+returns across the end of the fixed segment and a 382-word frame with 261
+fixed words free. C5 cannot occur in one queue, because a 382-word frame never
+crosses two segment ends, so every port ends a frame in one cycle and each of
+the requests in consecutive cycles needs a new segment. C6 sweeps a 17-word
+request with 10 fixed words free and no segment free across the release of a
+382-word frame. C7 sweeps a request across the idle-queue return, with a
+second queue taking a new segment two cycles later.
 
 Planned tests
 -------------
@@ -100,15 +182,6 @@ These tests belong to features that are not in this version.
 
    * - Test
      - What it will check
-   * - ``hotspot``
-     - the hot-spot workload of Switch Architecture with Banked Multi-port
-       Memory, section 4.2, with bias 4 and 8, pool on and off
-   * - ``pool_threshold``
-     - a queue at 68% of its fixed words takes a pool segment for a frame
-       that does not fit (design review case 17)
-   * - ``pool_release``
-     - a pool bank released while another writer's reservation reaches into
-       the next bank
    * - ``multicast``
      - merge order at each destination, per-destination drops, descriptor
        exhaustion, ring off, line-rate broadcast for 200,000 cycles

@@ -198,6 +198,7 @@ package mtm_tb_pkg;
   localparam int DestFixed = 0;
   localparam int DestOthers = 1;
   localparam int DestInSet = 2;
+  localparam int DestHot = 3;
 
   class mtm_traffic;
     int port;
@@ -208,8 +209,30 @@ package mtm_tb_pkg;
     int frames_left = -1;
     bit active = 1;
 
+    // lengths and destination draws laid down in advance, so that a run can be repeated
+    int plan_length[$];
+    int plan_draw[$];
+    static int hot_port = 0;
+    static int hot_weight = 1;
+
     function new(int port);
       this.port = port;
+    endfunction
+
+    // the hot output weighs hot_weight, every other output but the source one
+    function portmap_t hot_dest(int draw);
+      int pick;
+      pick = draw % (NumPorts - 1 + ((hot_port != port) ? hot_weight - 1 : 0));
+      if (hot_port != port) begin
+        if (pick < hot_weight) return portmap_t'(1) << hot_port;
+        pick -= hot_weight;
+      end
+      for (int i = 0; i < NumPorts; i++) begin
+        if (i == port || i == hot_port) continue;
+        if (pick == 0) return portmap_t'(1) << i;
+        pick--;
+      end
+      return '0;
     endfunction
 
     function void add(mtm_flow flow);
@@ -247,6 +270,7 @@ package mtm_tb_pkg;
       int pick;
       int length;
       int kind;
+      int draw;
       total = 0;
       foreach (flows[i]) total += flows[i].weight;
       pick = $urandom_range(0, total - 1);
@@ -260,7 +284,16 @@ package mtm_tb_pkg;
       end
 
       length = $urandom_range(flow.len_min, flow.len_max);
-      kind   = ErrNone;
+      draw   = 0;
+      if (flow.dest_mode == DestHot) begin
+        if (plan_length.size() > 0) begin
+          length = plan_length.pop_front();
+          draw   = plan_draw.pop_front();
+        end else begin
+          draw = int'($urandom_range(0, 1 << 30));
+        end
+      end
+      kind = ErrNone;
       if (err_percent > 0 && $urandom_range(0, 99) < err_percent)
         kind = $urandom_range(ErrFcs, ErrKeep);
       if (kind == ErrRunt) length = $urandom_range(24, MinFrameBytes - 1);
@@ -269,7 +302,8 @@ package mtm_tb_pkg;
       if (kind == ErrKeep && length < MinFrameBytes + WordBytes) length = MinFrameBytes + WordBytes;
       if (kind == ErrKeep && length > MaxFrameBytes - WordBytes) length = MaxFrameBytes - WordBytes;
 
-      frame = new(port, pick_dest(flow), flow.cls, flow.stream, length);
+      frame = new(port, (flow.dest_mode == DestHot) ? hot_dest(draw) : pick_dest(flow), flow.cls,
+                  flow.stream, length);
       if (kind == ErrFcs) frame.fcs_error = 1;
       if (kind == ErrKeep) begin
         frame.bad_keep_beat = $urandom_range(2, frame.beats() - 1);
@@ -601,6 +635,9 @@ package mtm_tb_pkg;
     longint first_valid;
     longint latency;
     int in_len;
+    bit must_place;
+    bit must_drop;
+    int drop_causes = 3;
 
     function string describe();
       return $sformatf(
@@ -617,12 +654,586 @@ package mtm_tb_pkg;
     endfunction
   endclass
 
+  // pool rules of the best-effort queues
+  localparam int SegWords = 1024;
+  localparam int PoolSegs = NumBanks / FixedBanks - 2 * NumPorts;
+  localparam int unsigned RegPoolCfg = 'h0010;
+  localparam int unsigned RegPoolStatus = 'h0014;
+  localparam int unsigned RegPoolWatermark = 'h0018;
+  localparam int unsigned RegQueueWatermark = 'h0200;
+  localparam word_t PoolCfgReset = 32'h0001_02CD;
+  localparam word_t PoolCfgMask = 32'h0001_03FF;
+
+  // The decision cycle of a frame is not visible, so the model gives each frame a window. It
+  // opens after the last ingress beat and closes once the port's earlier frames could have been
+  // copied out at two words in three cycles, plus a full round of the reservation pipeline.
+  localparam int ReleaseSlack = 8;
+  localparam int IdleSlack = 32;
+  localparam int DecideSlack = 4 * NumPorts + 32;
+
+  // placement outcomes, one bit each
+  localparam int PlaceFixed = 0;
+  localparam int PlaceDetour = 1;
+  localparam int PlaceSegment = 2;
+  localparam int PlaceContinue = 3;
+  localparam int PlaceReturn = 4;
+  localparam int DropPoolFull = 5;
+  localparam int DropBeFull = 6;
+  localparam int PlaceMask = 'h1F;
+  localparam int DropMask = 'h60;
+
+  function automatic string outcome_names(int outcomes);
+    string names[7] = '{"fixed", "detour", "segment", "continue", "return", "pool_full", "be_full"};
+    string text = "";
+    for (int i = 0; i < 7; i++)
+    if (outcomes[i]) text = (text == "") ? names[i] : {text, "|", names[i]};
+    return text;
+  endfunction
+
+  class mtm_pool_frame;
+    mtm_expect e;
+    int queue;
+    int src;
+    int words;
+    longint ready;
+    longint deadline;
+    bit processed;
+    int outcomes;
+    int vpos;
+    bit header_in_pool;
+    int fixed_before;
+    int chain_return;
+    longint end_cycle = -1;
+  endclass
+
+  class mtm_pool_chain;
+    int return_count;
+    bit returned;
+    int return_end;
+  endclass
+
+  class mtm_pool_segment;
+    int base;
+    bit linked;
+  endclass
+
+  // One best-effort queue as the placement rules see it. Positions are vpos without the wrap.
+  // While the queue is known, every frame it holds has a fixed placement. It becomes unknown
+  // when a decision has more than one outcome and is known again once it has drained.
+  class mtm_pool_queue;
+    int index;
+    bit known;
+    int rsv;
+    bit in_pool;
+    int offset;
+    int fixed_count;
+    mtm_pool_chain chains[$];
+    mtm_pool_segment segs[$];
+    mtm_pool_frame frames[$];
+    mtm_pool_frame unresolved[$];
+    longint last_end;
+
+    function new(int index);
+      this.index = index;
+      last_end = -100000;
+      restart();
+    endfunction
+
+    function void restart();
+      known = 1;
+      rsv = 0;
+      in_pool = 0;
+      offset = 0;
+      fixed_count = 0;
+      chains.delete();
+      segs.delete();
+      frames.delete();
+      unresolved.delete();
+    endfunction
+
+    function void forget();
+      if (!known) return;
+      known = 0;
+      foreach (frames[i]) if (frames[i].end_cycle < 0) unresolved.push_back(frames[i]);
+      frames.delete();
+    endfunction
+
+    // release bounds, the last beat of a frame is taken only after the egress has read it
+    function int release_low(longint t);
+      foreach (frames[i])
+      if (frames[i].end_cycle < 0 || frames[i].end_cycle + ReleaseSlack > t) return frames[i].vpos;
+      return rsv;
+    endfunction
+
+    // The egress may have read the frame after the one it presents, and an enabled idle egress
+    // its head frame. A disabled egress is taken to read nothing past the header of its head
+    // frame. A deeper read-ahead is not bounded by the rules and would make this bound too low.
+    function int release_high(bit presenting, bit enabled);
+      bit skip = presenting;
+      foreach (frames[i]) begin
+        if (frames[i].end_cycle >= 0) continue;
+        if (skip) begin
+          skip = 0;
+          continue;
+        end
+        return (presenting || enabled) ? frames[i].vpos + frames[i].words : frames[i].vpos;
+      end
+      return rsv;
+    endfunction
+
+    function int fixed_released(int r);
+      if (r >= rsv) return in_pool ? chains[chains.size()-1].return_count : fixed_count;
+      foreach (frames[i])
+      if (frames[i].vpos == r)
+        return frames[i].header_in_pool ? frames[i].chain_return : frames[i].fixed_before;
+      mtm_log::error($sformatf("pool model: queue %0d has no frame at vpos %0d", index, r));
+      return fixed_count;
+    endfunction
+
+    function int held(int r);
+      int count = 0;
+      foreach (segs[i]) if (!(segs[i].linked && r >= segs[i].base + SegWords)) count++;
+      return count;
+    endfunction
+
+    function int records(int r);
+      int count = 0;
+      foreach (chains[i]) if (!(chains[i].returned && r >= chains[i].return_end)) count++;
+      return count;
+    endfunction
+
+    function bit drained();
+      foreach (frames[i]) if (frames[i].end_cycle < 0) return 0;
+      return 1;
+    endfunction
+
+    function bit idle_certain(longint t);
+      return in_pool && drained() && last_end + IdleSlack <= t;
+    endfunction
+
+    function void idle_return();
+      in_pool = 0;
+      offset = 0;
+      chains.delete();
+      segs.delete();
+    endfunction
+
+    function int held_max(longint t);
+      int bound;
+      if (!known) begin
+        if (unresolved.size() == 0 && last_end + IdleSlack <= t) return 0;
+        bound = unresolved.size() + 2;
+        return (bound > PoolSegs) ? PoolSegs : bound;
+      end
+      if (idle_certain(t)) return 0;
+      return held(release_low(t));
+    endfunction
+
+    function int held_min(bit presenting, bit enabled);
+      int r;
+      if (!known) return 0;
+      r = release_high(presenting, enabled);
+      return (r >= rsv) ? 0 : held(r);
+    endfunction
+
+    // segments, records and frames that every later decision sees released
+    function void prune(longint t);
+      int r = release_low(t);
+      while (frames.size() > 0 && frames[0].end_cycle >= 0 &&
+             frames[0].end_cycle + ReleaseSlack + IdleSlack < t && frames[0].vpos + frames[0].words <= r)
+        void'(frames.pop_front());
+      while (segs.size() > 0 && segs[0].linked && r >= segs[0].base + SegWords) void'(segs.pop_front());
+      while (chains.size() > 0 && chains[0].returned && r >= chains[0].return_end)
+        void'(chains.pop_front());
+    endfunction
+
+    function void place(mtm_pool_frame f, int outcome);
+      mtm_pool_chain chain;
+      mtm_pool_segment seg;
+      int part;
+      f.vpos = rsv;
+      f.header_in_pool = in_pool;
+      f.fixed_before = fixed_count;
+      if (chains.size() > 0) f.chain_return = chains[chains.size()-1].return_count;
+      case (outcome)
+        PlaceFixed: fixed_count += f.words;
+        PlaceDetour: begin
+          chain = new();
+          chain.return_count = fixed_count;
+          chains.push_back(chain);
+          seg = new();
+          seg.base = rsv;
+          segs.push_back(seg);
+          in_pool = 1;
+          offset = f.words;
+          f.header_in_pool = 1;
+          f.chain_return = fixed_count;
+        end
+        PlaceSegment: offset += f.words;
+        PlaceContinue: begin
+          segs[segs.size()-1].linked = 1;
+          seg = new();
+          seg.base = segs[segs.size()-1].base + SegWords;
+          segs.push_back(seg);
+          offset = f.words - (SegWords - offset);
+        end
+        default: begin
+          chain = chains[chains.size()-1];
+          segs[segs.size()-1].linked = 1;
+          chain.returned = 1;
+          chain.return_end = segs[segs.size()-1].base + SegWords;
+          part = f.words - (SegWords - offset);
+          // a frame that starts right after a full segment has its header in the fixed segment
+          if (offset == SegWords) f.header_in_pool = 0;
+          fixed_count += part;
+          in_pool = 0;
+          offset = 0;
+        end
+      endcase
+      rsv += f.words;
+      frames.push_back(f);
+    endfunction
+  endclass
+
+  class mtm_pool_model;
+    mtm_pool_queue queues[NumPorts];
+    mtm_pool_frame by_id[int unsigned];
+    mtm_pool_frame staged[$];
+    mtm_pool_frame recent[$];
+    longint port_free[NumPorts];
+    bit presenting[NumPorts];
+    logic [NumPorts-1:0] egress_en;
+    longint quiet_since[NumPorts];
+    longint now;
+
+    // POOL_CFG values, each from its cycle on
+    longint cfg_time[$];
+    bit cfg_enable[$];
+    int cfg_threshold[$];
+    bit enabled_since_clear;
+
+    // the exact rules are checked only where the decision windows hold, see the tests
+    bit strict = 1;
+    int status_low;
+    int status_high;
+    int decided;
+    int undecided;
+    int must_place;
+    int must_drop;
+    int free_outcome;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (queues[q]) queues[q] = new(q);
+      by_id.delete();
+      staged.delete();
+      recent.delete();
+      foreach (port_free[p]) begin
+        port_free[p]  = 0;
+        presenting[p] = 0;
+        quiet_since[p] = 0;
+      end
+      egress_en = '1;
+      cfg_time.delete();
+      cfg_enable.delete();
+      cfg_threshold.delete();
+      config_value(-1000000, PoolCfgReset);
+      enabled_since_clear = 0;
+      decided = 0;
+      undecided = 0;
+      must_place = 0;
+      must_drop = 0;
+      free_outcome = 0;
+    endfunction
+
+    function void config_value(longint t, word_t value);
+      cfg_time.push_back(t);
+      cfg_enable.push_back(value[16]);
+      cfg_threshold.push_back(int'(value[9:0]));
+    endfunction
+
+    function word_t config_now();
+      int last = cfg_time.size() - 1;
+      return {15'h0, cfg_enable[last], 6'h0, 10'(cfg_threshold[last])};
+    endfunction
+
+    // a write seen at its response applies from the next cycle, two cycles of margin either way
+    function bit config_in_window(int i, longint first, longint last);
+      longint from = cfg_time[i] - 2;
+      longint to = (i + 1 < cfg_time.size()) ? cfg_time[i+1] + 2 : last;
+      return from <= last && to >= first;
+    endfunction
+
+    function void clear_counts();
+      enabled_since_clear = 0;
+    endfunction
+
+    function void stage(mtm_expect e, longint last_cycle);
+      mtm_pool_frame f = new();
+      longint start;
+      f.e = e;
+      f.queue = e.dst;
+      f.src = e.src;
+      f.words = (e.in_len + WordBytes - 1) / WordBytes + 1;
+      f.ready = last_cycle + 1;
+      start = (port_free[e.src] > f.ready) ? port_free[e.src] : f.ready;
+      f.deadline = start + DecideSlack;
+      port_free[e.src] = f.deadline + 2 * f.words + 64;
+      by_id[e.id] = f;
+      staged.push_back(f);
+    endfunction
+
+    function int decide(bit in_pool, int offset, int words, bit enable, int threshold, int occupancy,
+                        int capacity, int fixed_free, int records, bit segment_free);
+      bit above;
+      bit want;
+      int part;
+      above = longint'(1024) * occupancy > longint'(threshold) * capacity;
+      if (!in_pool) begin
+        want = enable && records < 2 && (above || words > fixed_free);
+        if (want && segment_free) return 1 << PlaceDetour;
+        if (words <= fixed_free) return 1 << PlaceFixed;
+        return want ? (1 << DropPoolFull) : (1 << DropBeFull);
+      end
+      if (offset + words <= SegWords) return 1 << PlaceSegment;
+      part = words - (SegWords - offset);
+      want = enable && (above || part > fixed_free);
+      if (want && segment_free) return 1 << PlaceContinue;
+      if (part <= fixed_free) return 1 << PlaceReturn;
+      return want ? (1 << DropPoolFull) : (1 << DropBeFull);
+    endfunction
+
+    function void tick(longint now, bit presenting[NumPorts], logic [NumPorts-1:0] egress_en);
+      this.now = now;
+      this.presenting = presenting;
+      this.egress_en = egress_en;
+      foreach (quiet_since[p]) if (presenting[p] || !egress_en[p]) quiet_since[p] = now;
+      while (staged.size() > 0 && staged[0].deadline < now) process(staged.pop_front());
+      if (now % 256 == 0) foreach (queues[q]) infer_drops(queues[q]);
+    endfunction
+
+    function void flush();
+      while (staged.size() > 0) process(staged.pop_front());
+    endfunction
+
+    // An unknown queue whose egress has stood enabled and idle for long has dropped the frames
+    // that were written before. A gate that stays closed that long breaks this, so the wait is
+    // generous.
+    function void infer_drops(mtm_pool_queue q);
+      longint quiet = quiet_since[q.index];
+      if (q.known || now - quiet < 2000) return;
+      while (q.unresolved.size() > 0 &&
+             q.unresolved[0].deadline + 2 * q.unresolved[0].words + 64 < quiet)
+        void'(q.unresolved.pop_front());
+    endfunction
+
+    function void process(mtm_pool_frame f);
+      mtm_pool_queue q = queues[f.queue];
+      bit ambiguous;
+      bit idle_maybe;
+      int outcomes;
+      int r_low;
+      int r_high;
+      int others_max;
+      int others_min;
+      int pending;
+      int granted;
+      int occupancy;
+      int held;
+      int fixed_free;
+      int records;
+      int free_low;
+      int free_high;
+      int boundary[$];
+
+      f.processed = 1;
+      foreach (cfg_time[c])
+      if (cfg_enable[c] && config_in_window(c, f.ready, f.deadline)) enabled_since_clear = 1;
+      for (int i = recent.size() - 1; i >= 0; i--) if (recent[i].deadline < f.ready) recent.delete(i);
+      foreach (queues[k]) queues[k].prune(f.ready);
+
+      // order against frames of other ports to the same queue
+      ambiguous = 0;
+      foreach (recent[i])
+      if (recent[i].queue == f.queue && recent[i].src != f.src && recent[i].deadline >= f.ready)
+        ambiguous = 1;
+      foreach (staged[i]) begin
+        if (staged[i].ready > f.deadline) break;
+        if (staged[i].queue == f.queue && staged[i].src != f.src) ambiguous = 1;
+      end
+      if (!q.known && q.unresolved.size() == 0 && q.last_end + IdleSlack <= f.ready && !ambiguous)
+        q.restart();
+      recent.push_back(f);
+      if (!strict || !q.known || ambiguous) begin
+        q.forget();
+        if (f.end_cycle < 0) q.unresolved.push_back(f);
+        f.outcomes = PlaceMask | DropMask;
+        undecided++;
+        return;
+      end
+
+      // release and pool bounds over the window
+      if (q.idle_certain(f.ready)) q.idle_return();
+      r_low = q.release_low(f.ready);
+      r_high = q.release_high(presenting[f.queue], egress_en[f.queue]);
+      idle_maybe = q.in_pool && r_high >= q.rsv;
+      others_max = 0;
+      others_min = 0;
+      foreach (queues[k]) begin
+        if (k == f.queue) continue;
+        others_max += queues[k].held_max(f.ready);
+        others_min += queues[k].held_min(presenting[k], egress_en[k]);
+      end
+      pending = 0;
+      foreach (staged[i]) begin
+        if (staged[i].ready > f.deadline) break;
+        if (staged[i].queue != f.queue) pending++;
+      end
+      granted = 0;
+      foreach (recent[i])
+      if (recent[i] != f && recent[i].queue != f.queue &&
+          (recent[i].outcomes & ((1 << PlaceDetour) | (1 << PlaceContinue))) != 0)
+        granted++;
+
+      foreach (q.frames[i])
+      if (q.frames[i].vpos >= r_low && q.frames[i].vpos <= r_high) boundary.push_back(q.frames[i].vpos);
+      if (r_high >= q.rsv) boundary.push_back(q.rsv);
+
+      outcomes = 0;
+      foreach (cfg_time[c]) begin
+        if (!config_in_window(c, f.ready, f.deadline)) continue;
+        foreach (boundary[b]) begin
+          occupancy = q.rsv - boundary[b];
+          held = q.held(boundary[b]);
+          fixed_free = SegWords - (q.fixed_count - q.fixed_released(boundary[b]));
+          records = q.records(boundary[b]);
+          free_low = PoolSegs - held - others_max - pending;
+          free_high = PoolSegs - held - others_min + granted;
+          outcomes |= decide(q.in_pool, q.offset, f.words, cfg_enable[c], cfg_threshold[c],
+                             occupancy, SegWords * (1 + held), fixed_free, records, free_low > 0);
+          outcomes |= decide(q.in_pool, q.offset, f.words, cfg_enable[c], cfg_threshold[c],
+                             occupancy, SegWords * (1 + held), fixed_free, records, free_high > 0);
+        end
+        // the queue may have gone back to its fixed segment in the window
+        if (idle_maybe) begin
+          free_low = PoolSegs - others_max - pending;
+          free_high = PoolSegs - others_min + granted;
+          outcomes |= decide(0, 0, f.words, cfg_enable[c], cfg_threshold[c], 0, SegWords, SegWords,
+                             0, free_low > 0);
+          outcomes |= decide(0, 0, f.words, cfg_enable[c], cfg_threshold[c], 0, SegWords, SegWords,
+                             0, free_high > 0);
+        end
+      end
+      f.outcomes = outcomes;
+      f.e.drop_causes = (outcomes & DropMask) >> DropPoolFull;
+
+      if ((outcomes & DropMask) == 0) begin
+        f.e.must_place = 1;
+        must_place++;
+      end
+      if ((outcomes & PlaceMask) == 0) begin
+        f.e.must_drop = 1;
+        must_drop++;
+        if (f.end_cycle >= 0)
+          mtm_log::error($sformatf("%0s was sent, the pool rules drop it (%0s)", f.e.describe(),
+                                   outcome_names(outcomes)));
+      end
+
+      if ($countones(outcomes) == 1 && !idle_maybe && f.e.must_place) begin
+        q.place(f, $clog2(outcomes));
+        decided++;
+      end else if (f.e.must_drop && !idle_maybe) begin
+        decided++;
+      end else begin
+        q.forget();
+        // a short frame can leave before its window closes
+        if (f.end_cycle < 0) q.unresolved.push_back(f);
+        free_outcome++;
+      end
+    endfunction
+
+    function void deliver(int unsigned id, longint end_cycle);
+      mtm_pool_frame f;
+      mtm_pool_queue q;
+      int index;
+      if (!by_id.exists(id)) return;
+      f = by_id[id];
+      f.end_cycle = end_cycle;
+      q = queues[f.queue];
+      if (end_cycle > q.last_end) q.last_end = end_cycle;
+      if (!f.processed) return;
+      index = -1;
+      if (q.known) begin
+        foreach (q.frames[i]) begin
+          if (q.frames[i] == f) begin
+            index = i;
+            break;
+          end
+          // frames of different ports can pass each other only if a decision fell outside its
+          // window, so the model gives up the queue rather than report it
+          if (q.frames[i].end_cycle < 0 && q.frames[i].e.directive != MustSkip) begin
+            mtm_log::info($sformatf("pool model: %0s left queue %0d ahead of %0s", f.e.describe(),
+                                    q.index, q.frames[i].e.describe()));
+            q.forget();
+            break;
+          end
+        end
+        if (q.known && index < 0) q.forget();
+        if (q.known) return;
+      end
+      foreach (q.unresolved[i]) begin
+        if (q.unresolved[i] == f) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) return;
+      q.unresolved.delete(index);
+      // frames decided for certain before this one and still not sent were dropped
+      for (int i = index - 1; i >= 0; i--)
+      if (q.unresolved[i].deadline < f.ready) q.unresolved.delete(i);
+    endfunction
+
+    // POOL_STATUS shows the cycle before the setup phase, two cycles before the response
+    function void check_status(longint t, int value);
+      int low = 0;
+      int high = 0;
+      foreach (queues[q]) begin
+        low += queues[q].held_min(presenting[q], egress_en[q]);
+        high += queues[q].held_max(t - 2 - IdleSlack);
+      end
+      foreach (recent[i])
+      if (recent[i].deadline >= t - 3 &&
+          (recent[i].outcomes & ((1 << PlaceDetour) | (1 << PlaceContinue))) != 0)
+        low--;
+      foreach (staged[i]) if (staged[i].ready <= t) high++;
+      if (low < 0) low = 0;
+      if (high > PoolSegs) high = PoolSegs;
+      if (value < low || value > high)
+        mtm_log::error($sformatf("POOL_STATUS shows %0d segments in use, the model allows %0d to %0d",
+                                 value, low, high));
+      status_low = low;
+      status_high = high;
+    endfunction
+
+    function string summary();
+      return $sformatf(
+          "pool model: %0d decisions exact, %0d free, %0d not decided (order or queue unknown), %0d frames must be placed, %0d must be dropped",
+          decided, free_outcome, undecided, must_place, must_drop);
+    endfunction
+  endclass
+
   class mtm_ref_model;
     // register copy
     logic [NumPorts-1:0] ingress_en;
     logic [NumPorts-1:0] egress_en;
     bit stream_en[NumStreams];
     int stream_len[NumStreams];
+    word_t pool_cfg;
+    mtm_pool_model pool;
 
     // frame accounting since reset or the last counter clear
     bit discard_pending[NumPorts];
@@ -646,6 +1257,7 @@ package mtm_tb_pkg;
     int egr_last[NumPorts][EgrCounters];
 
     function new();
+      pool = new();
       reset_registers();
       clear_accounting();
     endfunction
@@ -653,6 +1265,7 @@ package mtm_tb_pkg;
     function void reset_registers();
       ingress_en = '1;
       egress_en  = '1;
+      pool_cfg   = PoolCfgReset;
       foreach (stream_en[s]) begin
         stream_en[s]  = 0;
         stream_len[s] = 0;
@@ -672,6 +1285,7 @@ package mtm_tb_pkg;
       foreach (flows[k]) flows[k].delete();
       all.delete();
       pending = 0;
+      pool.clear_counts();
     endfunction
 
     // frames in flight are lost, counters and registers return to reset values
@@ -685,6 +1299,7 @@ package mtm_tb_pkg;
                      )
                      ));
       parked.delete();
+      pool.reset();
       reset_registers();
       clear_accounting();
       foreach (discard_pending[p]) discard_pending[p] = 1;
@@ -768,6 +1383,7 @@ package mtm_tb_pkg;
           for (int b = 0; b < WordBytes; b++)
           if (k < beats - 1 || obs.keeps[k][b]) e.data.push_back(obs.words[k][8*b+:8]);
           add(e);
+          if (e.id != 0 && by_id.exists(e.id) && by_id[e.id] == e) pool.stage(e, obs.last_cycle);
         end
         return;
       end
@@ -886,6 +1502,9 @@ package mtm_tb_pkg;
 
       if (e.directive == MustSkip)
         mtm_log::error($sformatf("%0s should have been skipped but was sent", e.describe()));
+      if (e.must_drop)
+        mtm_log::error($sformatf("%0s was sent, the pool rules drop it (%0s)", e.describe(),
+                                 outcome_names(pool.by_id[e.id].outcomes)));
 
       // beats and bytes
       beats   = frame.words.size();
@@ -941,6 +1560,7 @@ package mtm_tb_pkg;
                        ));
       if (e.cls && e.ingress_error) errored_sched_out[e.dst]++;
       e.data.delete();
+      pool.deliver(e.id, frame.end_cycle);
     endfunction
 
     // at the end of a test, with every counter read over APB
@@ -955,8 +1575,15 @@ package mtm_tb_pkg;
       int total_sched_counted;
       int resource;
       int lost;
+      int place_missing[NumPorts];
+      int pool_only[NumPorts];
+      int be_only[NumPorts];
 
+      pool.flush();
       foreach (missing_be[p]) begin
+        place_missing[p] = 0;
+        pool_only[p] = 0;
+        be_only[p] = 0;
         missing_be[p] = 0;
         missing_sched[p] = 0;
         missing_sched_err_src[p] = 0;
@@ -984,8 +1611,14 @@ package mtm_tb_pkg;
           if (lost < 10) mtm_log::error($sformatf("%0s never arrived", e.describe()));
           lost++;
         end
-        if (!e.cls) missing_be[e.src]++;
-        else if (!e.ingress_error) missing_sched[e.src]++;
+        if (!e.cls) begin
+          missing_be[e.src]++;
+          if (e.must_place && e.directive != MustSkip) begin
+            place_missing[e.src]++;
+            mtm_log::info($sformatf("%0s missing, the pool rules place it", e.describe()));
+          end else if (e.drop_causes == 1) pool_only[e.src]++;
+          else if (e.drop_causes == 2) be_only[e.src]++;
+        end else if (!e.ingress_error) missing_sched[e.src]++;
         else begin
           missing_sched_err_src[e.src]++;
           missing_sched_err_dst[e.dst]++;
@@ -1044,6 +1677,23 @@ package mtm_tb_pkg;
                          missing_sched_err_src[p],
                          ing_read[p][CntSchedFull]
                          ));
+        // every missing best-effort frame is counted once, under a cause its decision allows
+        if (ing_read[p][CntStagingFull] < place_missing[p] ||
+            ing_read[p][CntStagingFull] + ing_read[p][CntPoolFull] < place_missing[p] + pool_only[p] ||
+            ing_read[p][CntStagingFull] + ing_read[p][CntBeFull] < place_missing[p] + be_only[p])
+          mtm_log::error($sformatf(
+                         "ingress %0d: %0d frames missing that the pool rules place, %0d that only pool_full and %0d that only be_full can count, counted staging_full %0d pool_full %0d be_full %0d",
+                         p,
+                         place_missing[p],
+                         pool_only[p],
+                         be_only[p],
+                         ing_read[p][CntStagingFull],
+                         ing_read[p][CntPoolFull],
+                         ing_read[p][CntBeFull]
+                         ));
+        if (!pool.enabled_since_clear && ing_read[p][CntPoolFull] != 0)
+          mtm_log::error($sformatf("ingress %0d pool_full is %0d with the pool disabled", p,
+                                   ing_read[p][CntPoolFull]));
         total_sched_missing += missing_sched[p] + missing_sched_err_src[p];
         total_sched_counted += ing_read[p][CntSchedFull] + egr_read[p][CntCtSkipped];
 
@@ -1207,6 +1857,7 @@ package mtm_tb_pkg;
       mtm_egress_frame frame;
       bit reset_now;
       bit launch;
+      bit presenting[NumPorts];
 
       mtm_log::now = now;
       if (now > cycle_limit) $fatal(1, "watchdog: cycle limit %0d reached", cycle_limit);
@@ -1281,6 +1932,9 @@ package mtm_tb_pkg;
 
         txn = apb.sample(pready, prdata, pslverr);
         if (txn != null) register_access(txn);
+        for (int p = 0; p < NumPorts; p++)
+          presenting[p] = egress[p].busy || egress[p].first_valid >= 0 || m_tvalid[p];
+        model.pool.tick(now, presenting, model.egress_en);
       end
 
       // next cycle, the last one in reset may launch a beat on every port and an APB access
@@ -1332,6 +1986,29 @@ package mtm_tb_pkg;
           else model.egress_en = txn.wdata[NumPorts-1:0];
         end
         expect_data = (addr == RegIngressEn) ? word_t'(model.ingress_en) : word_t'(model.egress_en);
+      end else if (addr == RegPoolCfg) begin
+        compare = 1;
+        mask = PoolCfgMask;
+        if (txn.write && txn.wdata[15:10] != 0) expect_error = 1;
+        if (txn.write && !expect_error) begin
+          model.pool_cfg = txn.wdata & PoolCfgMask;
+          model.pool.config_value(now + 1, model.pool_cfg);
+        end
+        expect_data = model.pool_cfg;
+      end else if (addr == RegPoolStatus) begin
+        if (txn.write) expect_error = 1;
+        if (!txn.write && !expect_error) model.pool.check_status(now, int'(txn.rdata));
+        mask = 32'hFFFF_FFC0;
+        compare = 1;
+      end else if (addr == RegPoolWatermark ||
+                   (addr >= RegQueueWatermark && addr < RegQueueWatermark + 8 * NumPorts &&
+                    addr[1:0] == 0)) begin
+        // watermarks are checked for their range only
+        mask = (addr == RegPoolWatermark) ? 32'hFFFF_FFC0 : 32'hFFFE_0000;
+        compare = 1;
+        if (addr == RegPoolWatermark && !txn.write && int'(txn.rdata[5:0]) > PoolSegs)
+          mtm_log::error($sformatf("POOL_WATERMARK %0d above %0d segments", txn.rdata[5:0],
+                                   PoolSegs));
       end else if (addr >= RegStream && addr < RegStream + 4 * NumStreams && addr[1:0] == 0) begin
         index = (addr - RegStream) / 4;
         compare = 1;

@@ -308,6 +308,9 @@
       env.traffic[p].add(make_flow(1'b0, 0, DestOthers, '0, 64, MaxFrameBytes));
     end
     env.model.no_loss = 1;
+    // the decision windows of the pool model do not hold under this much contention, and every
+    // frame must arrive anyway
+    env.model.pool.strict = 0;
 
     // run to the end even with losses, so the drop figures are printed
     mtm_log::max_errors = 1 << 30;
@@ -330,7 +333,7 @@
     word_t data;
     int unsigned bad_addr[10];
 
-    bad_addr = '{'h0010, 'h00FC, 'h0200, 'h0FFC, 'h1038, 'h103C, 'h1054, 'h107C,
+    bad_addr = '{'h001C, 'h00FC, 'h0280, 'h0FFC, 'h1038, 'h103C, 'h1054, 'h107C,
                  RegIngCounter + RegPortStride * NumPorts, 'hFFFC};
     set_stream(1, 1'b1, MaxFrameBytes);
     set_stream(2, 1'b1, 256);
@@ -752,7 +755,9 @@
     env.model.directive[stall.id] = MustDeliver;
     drain();
 
-    // queues held full by a MAC that takes nothing
+    // queues held full by a MAC that takes nothing, with the pool disabled so that the fixed
+    // segment alone holds the best-effort frames
+    reg_write(RegPoolCfg, 32'h0000_02CD);
     env.egress[1].backpressure_percent = 100;
     env.egress[3].backpressure_percent = 100;
     for (int i = 0; i < 6; i++) begin
@@ -769,6 +774,7 @@
     env.egress[1].backpressure_percent = 0;
     env.egress[3].backpressure_percent = 0;
     drain();
+    reg_write(RegPoolCfg, PoolCfgReset);
 
     // at line rate the staging copy keeps up, so port 7 sends short frames at one beat a cycle
     fast_dest = '{port_bit(0), port_bit(2), port_bit(4), port_bit(6)};
@@ -797,7 +803,7 @@
     reg_read(counter_addr(1'b0, 7, CntStagingFull), data);
     if (data == 0) mtm_log::error("port 7 never found its staging RAM full");
 
-    // no pool in this version, so pool_full stays 0
+    // no segment is ever short here, pool_full is driven by pool_room and pool_c6
     for (int p = 0; p < NumPorts; p++) expect_counter(1'b0, p, CntPoolFull, 0);
     report_be_fate();
 
@@ -805,6 +811,7 @@
 
   `include "mtm_tb_gate_tests.svh"
   `include "mtm_tb_regs_tests.svh"
+  `include "mtm_tb_pool_tests.svh"
 
   // test selection
 
@@ -850,6 +857,17 @@
       "review": test_review();
       "counters": test_counters();
       "registers": test_registers();
+      "pool_regs": test_pool_regs();
+      "pool_threshold": test_pool_threshold();
+      "pool_room": test_pool_room();
+      "pool_release": test_pool_release();
+      "pool_idle": test_pool_idle();
+      "pool_c3": test_pool_c3();
+      "pool_c5": test_pool_c5();
+      "pool_c6": test_pool_c6();
+      "pool_c7": test_pool_c7();
+      "hotspot4": test_hotspot(4);
+      "hotspot8": test_hotspot(8);
       default: test_gate(name);
     endcase
 

@@ -1,0 +1,750 @@
+  // pool steps
+
+  function automatic int words_bytes(int words);
+    return (words >= 382) ? MaxFrameBytes : WordBytes * (words - 1);
+  endfunction
+
+  function automatic int port_index(portmap_t ports);
+    for (int p = 0; p < NumPorts; p++) if (ports[p]) return p;
+    return -1;
+  endfunction
+
+  task automatic pool_config(bit enable, int threshold);
+    reg_write(RegPoolCfg, {15'h0, enable, 6'h0, 10'(threshold)});
+  endtask
+
+  task automatic egress_enable(portmap_t ports);
+    reg_write(RegEgressEn, word_t'(ports));
+  endtask
+
+  function automatic mtm_frame send_words(int src, int dst, int words);
+    mtm_frame frame = send(src, port_bit(dst), 1'b0, 0, words_bytes(words));
+    env.model.directive[frame.id] = MustDeliver;
+    return frame;
+  endfunction
+
+  function automatic mtm_pool_frame pool_entry(mtm_frame frame);
+    if (!env.model.pool.by_id.exists(frame.id)) return null;
+    return env.model.pool.by_id[frame.id];
+  endfunction
+
+  // the model decides a frame once its decision window has closed
+  task automatic wait_decided(mtm_frame frame);
+    mtm_pool_frame entry;
+    longint start = env.now;
+    forever begin
+      entry = pool_entry(frame);
+      if (entry != null && entry.processed) break;
+      if (env.now > start + 20000) begin
+        mtm_log::error($sformatf("%0s never reached a decision", frame.describe()));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // each directed frame is worked out by hand as well, and the model must agree
+  task automatic expect_outcome(mtm_frame frame, int outcome);
+    mtm_pool_frame entry;
+    wait_decided(frame);
+    entry = pool_entry(frame);
+    if (entry != null && entry.outcomes != (1 << outcome))
+      mtm_log::error($sformatf("%0s: the pool model decides %0s, the hand calculation %0s",
+                               frame.describe(), outcome_names(entry.outcomes),
+                               outcome_names(1 << outcome)));
+  endtask
+
+  task automatic wait_sent(mtm_frame frame);
+    mtm_expect e;
+    longint start = env.now;
+    forever begin
+      e = find(frame);
+      if (e != null && (e.delivered || e.missing)) break;
+      if (env.now > start + 40000) begin
+        mtm_log::error($sformatf("%0s was not sent", frame.describe()));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // returns once the first two beats of the frame are out
+  task automatic wait_started(mtm_frame frame);
+    mtm_egress_frame current;
+    mtm_expect e;
+    int port = port_index(frame.dest);
+    longint start = env.now;
+    forever begin
+      current = env.egress[port].current;
+      if (current != null && current.words.size() >= 2 &&
+          mtm_ref_model::frame_id(current.words) == frame.id)
+        break;
+      e = find(frame);
+      if (e != null && e.delivered) break;
+      if (env.now > start + 40000) begin
+        mtm_log::error($sformatf("%0s did not start", frame.describe()));
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_until(longint cycle);
+    while (env.now < cycle) @(posedge clk);
+  endtask
+
+  // windows of the model past, so that the next frames are decided alone
+  task automatic settle(mtm_frame frames[$]);
+    wait_ingress_idle();
+    foreach (frames[i]) wait_decided(frames[i]);
+    wait_cycles(1000);
+  endtask
+
+  // Every queue outside skip takes pool segments, two each and three for the first extra ones,
+  // with its egress held. Each holder is fed by the next port up. A holder sends 17 + 2 x 382
+  // words into its fixed segment, then 382-word frames that detour above the threshold and go on
+  // into new segments at each segment end. Frames that take a segment are spaced 160 cycles
+  // apart so that their decision windows never meet.
+  task automatic fill_pool(portmap_t skip, int segments, ref mtm_frame held[$]);
+    int holders[$];
+    int extra;
+    mtm_frame step[$];
+    mtm_frame frame;
+
+    for (int q = 0; q < NumPorts; q++) if (!skip[q]) holders.push_back(q);
+    extra = segments - 2 * holders.size();
+    if (extra < 0 || extra > holders.size())
+      $fatal(1, "fill_pool: %0d segments for %0d holders", segments, holders.size());
+
+    // fixed segments
+    foreach (holders[i]) begin
+      for (int k = 0; k < 3; k++) begin
+        frame = send_words((holders[i] + 1) % NumPorts, holders[i], (k == 0) ? 17 : 382);
+        step.push_back(frame);
+        held.push_back(frame);
+      end
+    end
+    settle(step);
+    foreach (step[i]) expect_outcome(step[i], PlaceFixed);
+    step.delete();
+
+    // detours, one at a time
+    foreach (holders[i]) begin
+      frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
+      step.push_back(frame);
+      held.push_back(frame);
+      wait_cycles(160);
+    end
+    settle(step);
+    foreach (step[i]) expect_outcome(step[i], PlaceDetour);
+    step.delete();
+    foreach (holders[i]) begin
+      frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
+      step.push_back(frame);
+      held.push_back(frame);
+    end
+    settle(step);
+    foreach (step[i]) expect_outcome(step[i], PlaceSegment);
+    step.delete();
+
+    // second segments, one at a time
+    foreach (holders[i]) begin
+      frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
+      step.push_back(frame);
+      held.push_back(frame);
+      wait_cycles(160);
+    end
+    settle(step);
+    foreach (step[i]) expect_outcome(step[i], PlaceContinue);
+    step.delete();
+    if (extra == 0) return;
+
+    // third segments
+    for (int i = 0; i < extra; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
+        step.push_back(frame);
+        held.push_back(frame);
+      end
+    end
+    settle(step);
+    foreach (step[i]) expect_outcome(step[i], PlaceSegment);
+    step.delete();
+    for (int i = 0; i < extra; i++) begin
+      frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
+      step.push_back(frame);
+      held.push_back(frame);
+      wait_cycles(160);
+    end
+    settle(step);
+    foreach (step[i]) expect_outcome(step[i], PlaceContinue);
+  endtask
+
+  task automatic expect_pool_status(int value);
+    word_t data;
+    reg_read(RegPoolStatus, data);
+    if (data != word_t'(value))
+      mtm_log::error($sformatf("POOL_STATUS reads %0d, expected %0d", data, value));
+  endtask
+
+  // every queue drained and back in its fixed segment
+  task automatic pool_finish();
+    egress_enable('1);
+    drain();
+    wait_cycles(100);
+    expect_pool_status(0);
+    check_counters();
+    $display("%0s", env.model.pool.summary());
+  endtask
+
+  // pool tests
+
+  task automatic test_pool_regs();
+    word_t data;
+    reg_read(RegPoolCfg, data);
+    if (data != 32'h0001_02CD) mtm_log::error($sformatf("POOL_CFG reset value %08x", data));
+    expect_pool_status(0);
+    reg_read(RegPoolWatermark, data);
+    if (data != 0) mtm_log::error($sformatf("POOL_WATERMARK reset value %08x", data));
+
+    // a threshold above 1023 is refused
+    reg_write(RegPoolCfg, 32'hFFFF_FFFF);
+    reg_write(RegPoolCfg, 32'h0000_FC00);
+    reg_write(RegPoolCfg, 32'h0001_0400);
+    reg_read(RegPoolCfg, data);
+    if (data != 32'h0001_02CD) mtm_log::error($sformatf("POOL_CFG reads %08x after refused writes", data));
+    reg_write(RegPoolCfg, 32'hFFFE_03FF);
+    reg_read(RegPoolCfg, data);
+    if (data != 32'h0000_03FF) mtm_log::error($sformatf("POOL_CFG reads %08x", data));
+    reg_write(RegPoolCfg, 32'h0000_0000);
+    reg_read(RegPoolCfg, data);
+    if (data != 32'h0000_0000) mtm_log::error($sformatf("POOL_CFG reads %08x after zero", data));
+    reg_write(RegPoolCfg, 32'hA5A1_0155);
+    reg_read(RegPoolCfg, data);
+    if (data != 32'h0001_0155) mtm_log::error($sformatf("POOL_CFG reads %08x", data));
+
+    // a write without every strobe changes nothing
+    reg_write(RegPoolCfg, 32'h0000_0000, 4'b0111);
+    reg_write(RegPoolCfg, 32'h0000_0000, 4'b1000);
+    reg_read(RegPoolCfg, data);
+    if (data != 32'h0001_0155)
+      mtm_log::error($sformatf("POOL_CFG reads %08x after partial writes", data));
+    reg_write(RegPoolStatus, 32'h0000_0001);
+    expect_pool_status(0);
+    reg_write(RegPoolCfg, 32'h0001_02CD);
+
+    // traffic runs with the restored value
+    for (int p = 0; p < NumPorts; p++) void'(send_words(p, (p + 1) % NumPorts, 100));
+    pool_finish();
+  endtask
+
+  // design review case 17: 68% of the fixed segment in use, nothing in the pool
+  task automatic test_pool_threshold();
+    int queue_on;
+    int queue_off;
+    int src_on;
+    int src_off;
+    int preload[3];
+    mtm_frame frames[$];
+    mtm_frame frame;
+    mtm_frame placed;
+    mtm_frame dropped;
+
+    queue_on = 5;
+    queue_off = 6;
+    src_on = 2;
+    src_off = 3;
+    preload = '{17, 382, 297};
+    egress_enable(~(port_bit(queue_on) | port_bit(queue_off)));
+
+    // 696 words in each fixed segment, 328 words free
+    foreach (preload[i]) begin
+      frames.push_back(send_words(src_on, queue_on, preload[i]));
+      frames.push_back(send_words(src_off, queue_off, preload[i]));
+    end
+    settle(frames);
+    foreach (frames[i]) expect_outcome(frames[i], PlaceFixed);
+
+    // below the threshold, 382 words do not fit, a segment is free
+    placed = send_words(src_on, queue_on, 382);
+    expect_outcome(placed, PlaceDetour);
+
+    // the same with the pool disabled is dropped as be_full
+    pool_config(0, 717);
+    dropped = send(src_off, port_bit(queue_off), 1'b0, 0, MaxFrameBytes);
+    env.model.directive[dropped.id] = MustSkip;
+    expect_outcome(dropped, DropBeFull);
+    pool_config(1, 717);
+
+    pool_finish();
+    expect_counter(1'b0, src_on, CntBeFull, 0);
+    expect_counter(1'b0, src_on, CntPoolFull, 0);
+    expect_counter(1'b0, src_off, CntBeFull, 1);
+    expect_counter(1'b0, src_off, CntPoolFull, 0);
+  endtask
+
+  // design review case 1: back from a one-segment detour with unread words in both segments
+  task automatic test_pool_room();
+    int queue;
+    int holder;
+    mtm_frame held[$];
+    mtm_frame first[$];
+    mtm_frame fixed_after[$];
+    mtm_frame dropped;
+    mtm_frame placed;
+    int sizes[6];
+    int outcomes[6];
+
+    queue = 3;
+    sizes = '{17, 382, 297, 382, 382, 382};
+    outcomes = '{PlaceFixed, PlaceFixed, PlaceFixed, PlaceDetour, PlaceSegment, PlaceReturn};
+    egress_enable('0);
+
+    // 696 fixed words, a detour of 764 words, and a frame that returns 122 words to the fixed
+    // segment while the pool is disabled
+    for (int i = 0; i < 5; i++) first.push_back(send_words(0, queue, sizes[i]));
+    settle(first);
+    pool_config(0, 717);
+    first.push_back(send_words(0, queue, sizes[5]));
+    wait_decided(first[5]);
+    pool_config(1, 717);
+    foreach (first[i]) expect_outcome(first[i], outcomes[i]);
+
+    // every other segment taken
+    fill_pool(port_bit(queue), PoolSegs - 1, held);
+    expect_pool_status(PoolSegs);
+
+    // the reader leaves the first fixed words and stops in the pool segment
+    egress_enable(port_bit(queue));
+    wait_started(first[3]);
+    egress_enable('0);
+    wait_sent(first[3]);
+    wait_cycles(200);
+
+    // 886 fixed words unread, 138 free, 1528 words of 2048 in use
+    for (int i = 0; i < 2; i++) fixed_after.push_back(send_words(0, queue, 382));
+    settle(fixed_after);
+    foreach (fixed_after[i]) expect_outcome(fixed_after[i], PlaceFixed);
+    dropped = send(0, port_bit(queue), 1'b0, 0, MaxFrameBytes);
+    env.model.directive[dropped.id] = MustSkip;
+    expect_outcome(dropped, DropPoolFull);
+
+    // the last holder drains, its two segments come free
+    holder = NumPorts - 1;
+    egress_enable(port_bit(holder));
+    foreach (held[i]) if (port_index(held[i].dest) == holder) wait_sent(held[i]);
+    wait_cycles(500);
+    egress_enable('0);
+    placed = send_words(0, queue, 382);
+    expect_outcome(placed, PlaceDetour);
+
+    pool_finish();
+    expect_counter(1'b0, 0, CntPoolFull, 1);
+    for (int p = 0; p < NumPorts; p++) expect_counter(1'b0, p, CntBeFull, 0);
+  endtask
+
+  // Murphi counterexample C3 on full segments: A takes 768 fixed words, B detours and fills the
+  // pool segment but its last word, A is read, C starts on that last word and returns across the
+  // end of the fixed segment, B is read, C2 fills the fixed segment further, and D arrives with
+  // C and C2 unread. Two ports take turns.
+  task automatic test_pool_c3();
+    int queue;
+    int sizes[6];
+    int outcomes[6];
+    mtm_frame frames[$];
+    mtm_frame frame;
+
+    queue = 4;
+    sizes = '{17, 382, 369, 382, 382, 259};
+    outcomes = '{PlaceFixed, PlaceFixed, PlaceFixed, PlaceDetour, PlaceSegment, PlaceSegment};
+    egress_enable('0);
+    foreach (sizes[i]) begin
+      frame = send_words(1 + i % 2, queue, sizes[i]);
+      expect_outcome(frame, outcomes[i]);
+      frames.push_back(frame);
+    end
+
+    // A is read
+    egress_enable(port_bit(queue));
+    wait_started(frames[2]);
+    egress_enable('0);
+    wait_sent(frames[2]);
+    wait_cycles(200);
+    frame = send_words(1, queue, 382);
+    expect_outcome(frame, PlaceReturn);
+    frames.push_back(frame);
+
+    // B but its last frame is read
+    egress_enable(port_bit(queue));
+    wait_started(frames[4]);
+    egress_enable('0);
+    wait_sent(frames[4]);
+    wait_cycles(200);
+    frame = send_words(2, queue, 382);
+    expect_outcome(frame, PlaceFixed);
+    frames.push_back(frame);
+
+    // 261 fixed words free, the capacity has 1025
+    frame = send_words(1, queue, 382);
+    expect_outcome(frame, PlaceDetour);
+
+    pool_finish();
+    expect_counter(1'b0, 1, CntBeFull, 0);
+    expect_counter(1'b0, 1, CntPoolFull, 0);
+  endtask
+
+  // Murphi counterexample C5. A queue cannot take two segments in consecutive requests with
+  // 1024-word segments and 382-word frames, so every port ends a frame in the same cycle and each
+  // request takes a new segment in the next cycle: even queues detour from a full fixed segment,
+  // odd queues cross the end of their pool segment.
+  task automatic test_pool_c5();
+    mtm_frame frames[$];
+    mtm_frame last[NumPorts];
+    mtm_frame frame;
+
+    egress_enable('0);
+    for (int q = 0; q < NumPorts; q++)
+    for (int k = 0; k < 3; k++) frames.push_back(send_words((q + 1) % NumPorts, q, (k == 0) ? 17 : 382));
+    settle(frames);
+    frames.delete();
+    for (int q = 1; q < NumPorts; q += 2) begin
+      frame = send_words((q + 1) % NumPorts, q, 382);
+      frames.push_back(frame);
+      wait_cycles(160);
+    end
+    settle(frames);
+    foreach (frames[i]) expect_outcome(frames[i], PlaceDetour);
+    frames.delete();
+    for (int q = 1; q < NumPorts; q += 2) frames.push_back(send_words((q + 1) % NumPorts, q, 382));
+    settle(frames);
+    foreach (frames[i]) expect_outcome(frames[i], PlaceSegment);
+
+    // every staging RAM completes a frame in the same cycle
+    for (int q = 0; q < NumPorts; q++) begin
+      last[q] = send_words((q + 1) % NumPorts, q, 382);
+      last[q].phase_ps = 0;
+    end
+    for (int q = 0; q < NumPorts; q++) expect_outcome(last[q], (q % 2 == 0) ? PlaceDetour : PlaceContinue);
+    for (int q = 1; q < NumPorts; q++)
+      if (find(last[q]).last_cycle != find(last[0]).last_cycle)
+        mtm_log::error("the last frames did not end in the same cycle");
+
+    pool_finish();
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_counter(1'b0, p, CntPoolFull, 0);
+      expect_counter(1'b0, p, CntBeFull, 0);
+    end
+  endtask
+
+  // Murphi counterexample C6: with every segment held and 10 fixed words free, a 17-word frame
+  // completes near the release of a 382-word frame. Before the release it is dropped as
+  // pool_full, after it the frame is placed. The arrival is swept across the release.
+  task automatic test_pool_c6();
+    int queue;
+    int rounds;
+    int offset;
+    int placed;
+    int dropped;
+    mtm_frame held[$];
+    mtm_frame fill[3];
+    mtm_frame probe;
+    mtm_frame marker;
+    mtm_expect e;
+    longint start;
+
+    queue = 2;
+    rounds = 12;
+    void'($value$plusargs("rounds=%d", rounds));
+    placed = 0;
+    dropped = 0;
+    egress_enable('0);
+    fill_pool(port_bit(queue), PoolSegs, held);
+
+    for (int round = 0; round < rounds; round++) begin
+      offset = -520 + round * 680 / (rounds - 1);
+      fill[0] = send_words(3, queue, 382);
+      fill[1] = send_words(3, queue, 382);
+      fill[2] = send_words(3, queue, 250);
+      expect_outcome(fill[0], PlaceFixed);
+      expect_outcome(fill[1], PlaceFixed);
+      expect_outcome(fill[2], PlaceFixed);
+      wait_cycles(1000);
+
+      // the last beat of the probe lands offset cycles after the last beat of fill[0]
+      egress_enable(port_bit(queue));
+      wait_started(fill[0]);
+      start = env.now;
+      wait_until(start + 782 + offset - 33);
+      probe = send(4, port_bit(queue), 1'b0, 0, MinFrameBytes);
+      wait_decided(probe);
+
+      // a frame behind the probe and after the release tells a dropped probe from a late one
+      wait_sent(fill[0]);
+      wait_cycles(100);
+      marker = send_words(4, queue, 17);
+      wait_sent(marker);
+      foreach (fill[i]) wait_sent(fill[i]);
+      wait_cycles(200);
+      e = find(probe);
+      if (e != null && e.delivered) placed++;
+      else dropped++;
+      mtm_log::info($sformatf("release sweep offset %0d: probe %0s, model %0s", offset,
+                              (e != null && e.delivered) ? "placed" : "dropped",
+                              outcome_names(pool_entry(probe).outcomes)));
+      egress_enable('0);
+    end
+    $display("release sweep: %0d probes placed, %0d dropped", placed, dropped);
+    if (placed == 0 || dropped == 0) mtm_log::error("the sweep did not cross the release");
+    pool_finish();
+    expect_counter(1'b0, 4, CntBeFull, 0);
+    expect_counter(1'b0, 4, CntPoolFull, dropped);
+  endtask
+
+  // Murphi counterexample C7: a queue in a pool segment sends its last frame, and a request for
+  // it completes near the idle-queue return, swept across it. A second queue takes a new segment
+  // right after, which is the one given back if the return has happened.
+  task automatic test_pool_c7();
+    int queue;
+    int other;
+    int rounds;
+    int offset;
+    int sizes[4];
+    int outcomes[4];
+    mtm_frame frames[$];
+    mtm_frame probe;
+    mtm_frame taker;
+    longint start;
+
+    queue = 1;
+    other = 4;
+    rounds = 11;
+    void'($value$plusargs("rounds=%d", rounds));
+    sizes = '{17, 382, 382, 382};
+    outcomes = '{PlaceFixed, PlaceFixed, PlaceFixed, PlaceDetour};
+
+    for (int round = 0; round < rounds; round++) begin
+      offset = -80 + round * 160 / (rounds - 1);
+      egress_enable('0);
+      frames.delete();
+      for (int i = 0; i < 4; i++) frames.push_back(send_words(2, queue, sizes[i]));
+      for (int i = 0; i < 3; i++) frames.push_back(send_words(5, other, sizes[i]));
+      settle(frames);
+      for (int i = 0; i < 4; i++) expect_outcome(frames[i], outcomes[i]);
+
+      egress_enable(port_bit(queue));
+      wait_started(frames[3]);
+      start = env.now;
+      wait_until(start + 782 + offset - 33);
+      probe = send_words(6, queue, 17);
+      wait_cycles(2);
+      taker = send_words(5, other, 17);
+      wait_decided(probe);
+      wait_decided(taker);
+      mtm_log::info($sformatf("idle sweep offset %0d: probe %0s, taker %0s", offset,
+                              outcome_names(pool_entry(probe).outcomes),
+                              outcome_names(pool_entry(taker).outcomes)));
+      egress_enable('1);
+      drain();
+    end
+    pool_finish();
+  endtask
+
+  // a pool segment is released while the crossing frame of another queue takes a new segment,
+  // swept across the release
+  task automatic test_pool_release();
+    int first;
+    int second;
+    int rounds;
+    int offset;
+    mtm_frame frames[$];
+    mtm_frame a[5];
+    mtm_frame b[3];
+    mtm_frame crossing;
+    longint start;
+
+    first = 1;
+    second = 4;
+    rounds = 10;
+    void'($value$plusargs("rounds=%d", rounds));
+
+    // with threshold 0 every frame after the first one of a queue goes to the pool
+    pool_config(1, 0);
+    for (int round = 0; round < rounds; round++) begin
+      offset = -460 + round * 560 / (rounds - 1);
+      egress_enable('0);
+      frames.delete();
+      foreach (a[i]) begin
+        a[i] = send_words(2, first, (i == 0) ? 17 : 382);
+        frames.push_back(a[i]);
+      end
+      wait_cycles(1000);
+      foreach (b[i]) begin
+        b[i] = send_words(5, second, (i == 0) ? 17 : 382);
+        frames.push_back(b[i]);
+      end
+      settle(frames);
+      expect_outcome(a[0], PlaceFixed);
+      expect_outcome(a[1], PlaceDetour);
+      expect_outcome(a[2], PlaceSegment);
+      expect_outcome(a[3], PlaceContinue);
+      expect_outcome(a[4], PlaceSegment);
+      expect_outcome(b[0], PlaceFixed);
+      expect_outcome(b[1], PlaceDetour);
+      expect_outcome(b[2], PlaceSegment);
+
+      // the first segment of the first queue is released when a[3] has been read
+      egress_enable(port_bit(first));
+      wait_started(a[2]);
+      start = env.now;
+      wait_until(start + 782 + offset);
+      crossing = send_words(5, second, 382);
+      expect_outcome(crossing, PlaceContinue);
+      egress_enable('1);
+      drain();
+    end
+    pool_config(1, 717);
+    pool_finish();
+  endtask
+
+  // An idle queue standing in a pool segment goes back to its fixed segment and gives the segment
+  // back. POOL_STATUS shows the count, and taking every segment afterwards shows it in use.
+  task automatic test_pool_idle();
+    int queue;
+    int sizes[$];
+    mtm_frame frames[$];
+    mtm_frame held[$];
+    mtm_frame last;
+
+    queue = 1;
+
+    // a one-frame detour, then a detour that ends exactly at the end of its segment
+    for (int round = 0; round < 2; round++) begin
+      egress_enable(~port_bit(queue));
+      frames.delete();
+      sizes = (round == 0) ? '{17, 382, 382, 382} : '{17, 382, 382, 382, 382, 260};
+      foreach (sizes[i]) frames.push_back(send_words(2, queue, sizes[i]));
+      settle(frames);
+      foreach (frames[i])
+        expect_outcome(frames[i], (i < 3) ? PlaceFixed : ((i == 3) ? PlaceDetour : PlaceSegment));
+      egress_enable('1);
+      drain();
+      wait_cycles(500);
+      expect_pool_status(0);
+    end
+
+    // every segment taken, the last one only if the queue gave its segment back
+    egress_enable('0);
+    fill_pool(port_bit(queue), PoolSegs, held);
+    expect_pool_status(PoolSegs);
+
+    // its fixed segment is whole again
+    frames.delete();
+    sizes = '{382, 382, 250};
+    foreach (sizes[i]) begin
+      last = send_words(2, queue, sizes[i]);
+      expect_outcome(last, PlaceFixed);
+    end
+
+    pool_finish();
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_counter(1'b0, p, CntPoolFull, 0);
+      expect_counter(1'b0, p, CntBeFull, 0);
+    end
+  endtask
+
+  // Hot-spot workload of Switch Architecture with Banked Multi-port Memory, section 4.2. Every
+  // input sends best effort at full load with random lengths, the hot output weighs weight times
+  // every other output and moves on every 5,000 cycles. The same traffic runs with the pool
+  // disabled and, after a reset, enabled.
+  task automatic test_hotspot(int weight);
+    int run;
+    int period;
+    int plan_frames;
+    int plan_length[NumPorts][$];
+    int plan_draw[NumPorts][$];
+    int offered[2];
+    int lost[2];
+    longint offered_bytes[2];
+    longint lost_bytes[2];
+    real frame_loss[2];
+    real byte_loss[2];
+    real frame_ratio;
+    real byte_ratio;
+    longint start;
+    mtm_flow flow;
+
+    run = 80000;
+    period = 5000;
+    void'($value$plusargs("cycles=%d", run));
+    plan_frames = run / 40 + 64;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int k = 0; k < plan_frames; k++) begin
+        plan_length[p].push_back($urandom_range(MinFrameBytes, MaxFrameBytes));
+        plan_draw[p].push_back(int'($urandom_range(0, 1 << 30)));
+      end
+    end
+
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        reset_dut(10);
+        flush_ingress();
+      end
+      pool_config(pass == 1, 717);
+      // the decision windows do not hold under this much contention, so only the counts are
+      // checked
+      env.model.pool.strict = 0;
+      mtm_traffic::hot_weight = weight;
+      mtm_traffic::hot_port = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        env.traffic[p] = new(p);
+        env.traffic[p].random_phase = 0;
+        env.traffic[p].plan_length = plan_length[p];
+        env.traffic[p].plan_draw = plan_draw[p];
+        flow = make_flow(1'b0, 0, DestHot, '0, MinFrameBytes, MaxFrameBytes);
+        env.traffic[p].add(flow);
+      end
+
+      start = env.now;
+      while (env.now < start + longint'(run)) begin
+        mtm_traffic::hot_port = int'((env.now - start) / period) % NumPorts;
+        @(posedge clk);
+      end
+      stop_traffic();
+      drain();
+      wait_cycles(100);
+      expect_pool_status(0);
+      check_counters();
+      report_be_fate();
+
+      offered[pass] = 0;
+      lost[pass] = 0;
+      offered_bytes[pass] = 0;
+      lost_bytes[pass] = 0;
+      foreach (env.model.all[i]) begin
+        mtm_expect e = env.model.all[i];
+        if (e.cls) continue;
+        offered[pass]++;
+        offered_bytes[pass] += e.in_len;
+        if (!e.delivered) begin
+          lost[pass]++;
+          lost_bytes[pass] += e.in_len;
+        end
+      end
+      frame_loss[pass] = (offered[pass] > 0) ? real'(lost[pass]) / real'(offered[pass]) : 0.0;
+      byte_loss[pass] = (offered_bytes[pass] > 0) ? real'(lost_bytes[pass]) / real'(offered_bytes[pass]) : 0.0;
+      $display("hotspot%0d pool %0s: %0d cycles, %0d frames offered, %0d lost", weight,
+               (pass == 1) ? "on" : "off", run, offered[pass], lost[pass]);
+    end
+
+    frame_ratio = (frame_loss[0] > 0.0) ? frame_loss[1] / frame_loss[0] : 0.0;
+    byte_ratio = (byte_loss[0] > 0.0) ? byte_loss[1] / byte_loss[0] : 0.0;
+    $display(
+        "HOTSPOT%0d %0d cycles per run: frame loss %.2f%% without pool, %.2f%% with pool, byte loss %.2f%% without, %.2f%% with, ratio %.3f (frames) %.3f (bytes)",
+        weight, run, 100.0 * frame_loss[0], 100.0 * frame_loss[1], 100.0 * byte_loss[0],
+        100.0 * byte_loss[1], frame_ratio, byte_ratio);
+    if (offered[0] == 0 || offered[1] != offered[0])
+      mtm_log::error($sformatf("the two runs offered %0d and %0d frames", offered[0], offered[1]));
+    if (frame_loss[1] > 0.5 * frame_loss[0])
+      mtm_log::error($sformatf("loss with the pool %.2f%% is more than half of %.2f%% without it",
+                               100.0 * frame_loss[1], 100.0 * frame_loss[0]));
+  endtask
