@@ -301,3 +301,91 @@ egress start of best effort, and the gate's guard band and shadow lists.
        to about 6 ns after it.
      - Gate unit test (+200, -200 and +244 ppm, frames at the limit on an idle
        wire, chained and taken a cycle late), top-level test ``gate_rate``.
+
+Findings on pool segments and the ring plan
+-------------------------------------------
+
+The third review covered pool segments and detours as specified, with the
+release of a segment at the release position rather than at the read
+pointer, and the plan of the multicast ring, which is not in this version.
+The pool's placement and release rules held in every case worked through:
+a put-back or a too-long drop of a frame that spans two segments, two frames
+crossing segment ends back to back, the fixed words released with two detour
+records, a release and a grant in one cycle, a reader waiting at an open
+continuation, and the threshold with several segments held. The ring rows
+change its plan and have no test until it is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 29
+     - The hot-spot workload at 100% input load adds 11,146 words to the hot
+       queue in a 5,000-cycle period at bias 8 (5,782 at bias 4), and a queue
+       that has been hot drains at only 0.149 words a cycle afterwards, so the
+       backlogs of several queues fill the pool and it stays full. A
+       frame-level estimate gives loss with the pool against loss without it
+       of 0.46 at bias 4 and 0.58 at bias 8 with every pool bank in
+       segments, and an ideal fully shared buffer of the same size reaches
+       only 0.55 at bias 8.
+     - high
+     - None in this version. The limit is the total storage, not the
+       placement rules. The hot-spot tests measure the ratio on the large
+       build with every pool bank in segments.
+     - Top-level tests ``hotspot4`` and ``hotspot8`` (measured figures in the
+       README).
+   * - 30
+     - A ring size change takes effect in the cycle in which a reservation
+       decision grants one of the segments the new size claims, or allocates
+       a descriptor and ring words under the old striping.
+     - high
+     - A new ring size is taken only in a cycle in which the reservation
+       pipeline holds no request, and the claimed segments are checked after
+       that cycle's grant.
+     - Not built yet (multicast ring).
+   * - 31
+     - An egress that declines a ring slot because its buffer is full waits
+       16 cycles for the bank to come round again at R = N and at R = N/2,
+       while the MAC takes 7.8 words, so an 8-word egress buffer underruns on
+       a 382-word ring frame in every start phase.
+     - high
+     - Ring reads get a buffer of at least ceil(N x 125 / 256) words plus the
+       read latency and the start lead (16 words in the large build).
+     - Not built yet (multicast ring).
+   * - 32
+     - With one pending reference per queue and the ingress writing references
+       one a cycle, broadcasts are reserved at most once every 18 cycles for
+       the whole switch, below three line-rate sources of minimum frames.
+     - medium
+     - The reserve writes reference words itself from the decision, outside
+       the ingress write slot.
+     - Not built yet (multicast ring).
+   * - 33
+     - Descriptors are freed oldest first and number 32, so one destination
+       with a long closed best-effort window or a cleared EGRESS_EN stops
+       multicast on every port within about 1,400 cycles.
+     - medium
+     - A reference is accepted only when its destination is enabled and below
+       an occupancy limit, and the descriptor table is sized to the ring in
+       minimum frames (512).
+     - Not built yet (multicast ring).
+   * - 34
+     - A one-word reference that ends exactly at a pool segment's end leaves
+       the continuation open, and every later reference to that queue is
+       refused until the queue idles.
+     - low
+     - A reference may set the continuation to the return point, which takes
+       no pool segment.
+     - Not built yet (multicast ring).
+
+The review also found the timing of the reservation pipeline stated
+differently in the protocol model and in the specification. The
+specification now states it once: a request is in the pipeline from the
+cycle after its acknowledgement to the cycle of its decision, two cycles
+after the acknowledgement, and the idle-queue return is held off for that
+whole time (counterexample C7, test ``pool_c7``).
