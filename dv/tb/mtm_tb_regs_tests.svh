@@ -13,7 +13,16 @@
   localparam int unsigned MapBuild = 'h0004;
   localparam int unsigned MapIngressEn = 'h0008;
   localparam int unsigned MapEgressEn = 'h000C;
+  localparam int unsigned MapPoolCfg = 'h0010;
+  localparam int unsigned MapPoolStatus = 'h0014;
+  localparam int unsigned MapPoolWatermark = 'h0018;
+  localparam word_t MapPoolCfgValue = 32'h0001_02CD;
+  localparam word_t MapPoolCfgFields = 32'h0001_03FF;
+  localparam word_t MapSegmentFields = 32'h0000_003F;
+  localparam word_t MapWordsFields = 32'h0001_FFFF;
   localparam int unsigned MapStream = 'h0100;
+  localparam int unsigned MapQueueWatermark = 'h0200;
+  localparam int MapQueues = 2 * MapPorts;
   localparam int MapStreams = 64;
   localparam int unsigned MapIngCounter = 'h1000;
   localparam int unsigned MapEgrCounter = 'h1040;
@@ -43,6 +52,8 @@
   localparam int KindStream = 2;
   localparam int KindCounter = 3;
   localparam int KindControl = 4;
+  localparam int KindWatermark = 5;
+  localparam int KindPoolCfg = 6;
 
   typedef struct {
     int unsigned addr;
@@ -86,6 +97,10 @@
     return MapGate + MapGateStride * port + offset;
   endfunction
 
+  function automatic int unsigned queue_mark_addr(int queue);
+    return MapQueueWatermark + 4 * queue;
+  endfunction
+
   function automatic int unsigned ing_addr(int port, int index);
     return MapIngCounter + MapCounterStride * port + 4 * index;
   endfunction
@@ -100,9 +115,15 @@
     map_add(MapBuild, "BUILD", KindRo, 32'h00FF_FFFF, 0, 1, MapBuildValue, 32'h00FF_FFFF);
     map_add(MapIngressEn, "INGRESS_EN", KindRw, MapPortMask, 0, 1, MapPortMask, MapPortMask);
     map_add(MapEgressEn, "EGRESS_EN", KindRw, MapPortMask, 0, 1, MapPortMask, MapPortMask);
+    map_add(MapPoolCfg, "POOL_CFG", KindPoolCfg, MapPoolCfgFields, 1, 1, MapPoolCfgValue, '1);
+    map_add(MapPoolStatus, "POOL_STATUS", KindRo, MapSegmentFields, 1, 1, '0, '1);
+    map_add(MapPoolWatermark, "POOL_WATERMARK", KindWatermark, MapSegmentFields, 1, 1, '0, '1);
     for (int s = 0; s < MapStreams; s++)
     map_add(MapStream + 4 * s, $sformatf("STREAM[%0d]", s), KindStream, 32'h8000_07FF, 0, 1, '0,
             '1);
+    for (int q = 0; q < MapQueues; q++)
+    map_add(queue_mark_addr(q), $sformatf("QUEUE_WATERMARK[%0d]", q), KindWatermark,
+            MapWordsFields, 1, 1, '0, '1);
 
     for (int p = 0; p < MapPorts; p++) begin
       for (int i = 0; i < MapIngCounters; i++)
@@ -144,7 +165,7 @@
   function automatic string map_region(int unsigned addr);
     if (addr[1:0] != 0) return "unaligned";
     if (addr < MapStream) return "gap below STREAM";
-    if (addr < MapIngCounter) return "gap between STREAM and counters";
+    if (addr < MapIngCounter) return "gap between QUEUE_WATERMARK and counters";
     if (addr < MapIngCounter + MapCounterStride * MapPorts) return "counter word without counter";
     if (addr < MapGate) return "counters beyond the last port";
     if (addr >= MapGate + MapGateStride * MapPorts) return "gate window beyond the last port";
@@ -164,6 +185,8 @@
     map_reg_t entry = map_regs[map_index[addr]];
     case (entry.kind)
       KindCounter: map_expect[addr] = '0;
+      // accepted only while no queue holds a word, so the restart value is 0
+      KindWatermark: map_expect[addr] = '0;
       KindRo: return;
       default: map_expect[addr] = wdata & entry.fields;
     endcase
@@ -325,8 +348,13 @@
         MapBuild,
         MapIngressEn,
         MapEgressEn,
+        MapPoolCfg,
+        MapPoolStatus,
+        MapPoolWatermark,
         MapStream,
         MapStream + 4 * (MapStreams - 1),
+        queue_mark_addr(0),
+        queue_mark_addr(MapQueues - 1),
         ing_addr(0, 0),
         ing_addr(MapPorts - 1, MapIngCounters - 1),
         egr_addr(0, 0),
@@ -429,9 +457,20 @@
     for (int p = 0; p < MapPorts; p++) begin
       map_expect[ing_addr(p, MapIngCounters-1)] = 1;
       map_expect[egr_addr((p+1)%MapPorts, MapEgrCounters-1)] = 1;
+      map_expect[queue_mark_addr((p+1)%MapPorts)] = word_t'((64 + 4 * p + 3) / 4 + 1);
     end
-    foreach (map_regs[k])
-      if (map_regs[k].kind == KindCounter) map_check("counter after traffic", map_regs[k].addr);
+    map_check_all("after traffic");
+
+    // refused writes keep a watermark
+    for (int q = 0; q < MapQueues; q++)
+      map_refused_read("watermark strobes", queue_mark_addr(q), $urandom, partial_strobe(q));
+    map_refused_read("watermark strobes", MapPoolWatermark, '1, partial_strobe(1));
+    map_refused_read("POOL_STATUS RO", MapPoolStatus, '0, 4'hF);
+
+    // any write restarts a watermark of an idle queue at 0
+    for (int q = 0; q < MapQueues; q++) map_write_read("watermark restart", queue_mark_addr(q),
+                                                       $urandom);
+    map_write_read("watermark restart", MapPoolWatermark, '1);
 
     // partial strobes leave counters, a full write clears one
     for (int p = 0; p < MapPorts; p++) begin
@@ -453,6 +492,7 @@
     group = "written value";
     map_write_ok(group, MapIngressEn, 32'h3C5A_96E1);
     map_write_ok(group, MapEgressEn, 32'hC3A5_691E);
+    map_write_ok(group, MapPoolCfg, 32'hFFFE_03FF & ~32'h0001_0155);
     for (int s = 0; s < MapStreams; s++)
       map_write_ok(group, MapStream + 4 * s, (s % 2 != 0) ? stream_value(
                    1'b1, MapMinLength + (s * 23) % (MapMaxLength - MapMinLength + 1), $urandom
@@ -489,8 +529,8 @@
 
     // read-only registers
     group = "RO";
-    for (int k = 0; k < 2; k++) begin
-      addr = (k == 0) ? MapId : MapBuild;
+    for (int k = 0; k < 3; k++) begin
+      addr = (k == 0) ? MapId : (k == 1) ? MapBuild : MapPoolStatus;
       map_refused_read(group, addr, '1, 4'hF);
       map_refused_read(group, addr, '0, 4'hF);
       map_refused_read(group, addr, $urandom, 4'hF);
@@ -509,6 +549,31 @@
       map_write_read(group, addr, '1);
       map_refused_read("enable strobes", addr, '0, partial_strobe(k + 3));
     end
+
+    // pool configuration, a threshold above 1023 is refused
+    group = "POOL_CFG";
+    map_write_read(group, MapPoolCfg, '0);
+    map_write_read(group, MapPoolCfg, MapPoolCfgFields);
+    map_write_read(group, MapPoolCfg, 32'hFFFE_03FF);
+    map_write_read(group, MapPoolCfg, 32'h0001_0000);
+    for (int b = 10; b < 16; b++) begin
+      map_refused_read("POOL_CFG threshold", MapPoolCfg, word_t'(1) << b, 4'hF);
+      map_refused_read("POOL_CFG threshold", MapPoolCfg, MapPoolCfgValue | (word_t'(1) << b), 4'hF);
+      map_refused_read("POOL_CFG threshold", MapPoolCfg, $urandom | (word_t'(1) << b), 4'hF);
+    end
+    map_refused_read("POOL_CFG threshold", MapPoolCfg, 32'h0000_FC00, 4'hF);
+    map_write_read(group, MapPoolCfg, 32'h0000_0155);
+    for (int k = 0; k < 6; k++)
+      map_refused_read("POOL_CFG strobes", MapPoolCfg, MapPoolCfgValue, partial_strobe(k));
+    map_write_read(group, MapPoolCfg, MapPoolCfgValue);
+
+    // watermarks of idle queues
+    group = "watermark RW";
+    for (int q = 0; q < MapQueues; q++) begin
+      map_write_read(group, queue_mark_addr(q), '1);
+      map_refused_read("watermark strobes", queue_mark_addr(q), '0, partial_strobe(q + 3));
+    end
+    map_write_read(group, MapPoolWatermark, $urandom);
 
     // stream table, the length range applies to enabled entries only
     group = "STREAM";
@@ -542,3 +607,5 @@
     foreach (map_open[g]) $display("open (not checked): %0s", map_open[g]);
     $display("%0d register accesses", map_accesses);
   endtask
+
+  `include "mtm_tb_regs_cases.svh"

@@ -857,6 +857,7 @@
       "review": test_review();
       "counters": test_counters();
       "registers": test_registers();
+      "regs_traffic", "regs_latency", "counters_pool", "reset_regs": test_regs_case(name);
       "pool_regs": test_pool_regs();
       "pool_threshold": test_pool_threshold();
       "pool_room": test_pool_room();
