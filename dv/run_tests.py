@@ -45,6 +45,7 @@ class Task:
         self.children = []
         self.rank = seconds
         self.wall = None
+        self.cpu = 0.0
         self.result = None
 
 
@@ -64,7 +65,7 @@ def schedule(tasks, cores):
             task.result = task.after.result
         else:
             try:
-                task.result = task.action()
+                *task.result, task.cpu = task.action()
             except Exception as error:
                 task.result = (False, f"runner error: {error}")
         task.wall = time.monotonic() - start
@@ -97,12 +98,30 @@ def make_env():
     return env
 
 
+def call(cmd, log, mode="w", timeout=None, **options):
+    """Return the exit code, whether the time ran out, and the CPU seconds of the command and
+    of every process it waited for."""
+    expired = threading.Event()
+    with open(log, mode) as out:
+        process = subprocess.Popen(cmd, stdout=out, stderr=subprocess.STDOUT, **options)
+
+        def stop():
+            expired.set()
+            process.kill()
+        timer = threading.Timer(timeout, stop) if timeout else None
+        if timer:
+            timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        if timer:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, expired.is_set(), usage.ru_utime + usage.ru_stime
+
+
 def verilate(obj, args, log):
     obj.mkdir(parents=True, exist_ok=True)
-    with open(log, "w") as out:
-        result = subprocess.run(VERILATOR + args + ["-Mdir", str(obj), "-o", "sim"],
-                                cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    return result.returncode == 0
+    code, _, cpu = call(VERILATOR + args + ["-Mdir", str(obj), "-o", "sim"], log, cwd=ROOT)
+    return code == 0, cpu
 
 
 def sequence_share(cpp):
@@ -134,39 +153,39 @@ def compile_model(obj, top, log, cores):
     # headers, then the sequences ahead of the rest
     steps = [[f"V{top}__pch.h.fast.gch", f"V{top}__pch.h.slow.gch"],
              [f"{cpp.stem}.o" for cpp in sequences] + ["default"]]
-    with open(log, "a") as out:
-        for goals in steps:
-            result = subprocess.run(["make", "-C", str(obj), "-f", f"V{top}.mk",
-                                     "-f", "mtm_opt.mk", "-j", str(cores)] + goals,
-                                    stdout=out, stderr=subprocess.STDOUT, env=make_env())
-            if result.returncode != 0:
-                return False
-    return (obj / "sim").exists()
+    total = 0.0
+    for goals in steps:
+        code, _, cpu = call(["make", "-C", str(obj), "-f", f"V{top}.mk", "-f", "mtm_opt.mk",
+                             "-j", str(cores)] + goals, log, "a", env=make_env())
+        total += cpu
+        if code != 0:
+            return False, total
+    return (obj / "sim").exists(), total
 
 
 def run(binary, plusargs, pass_pattern, log, timeout):
     cmd = [str(binary), "+verilator+rand+reset+2"] + plusargs
-    try:
-        with open(log, "w") as out:
-            result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return False, "wall-clock time-out"
+    code, expired, cpu = call(cmd, log, timeout=timeout, cwd=ROOT)
     text = Path(log).read_text(errors="replace")
-    if result.returncode != 0:
-        return False, f"exit code {result.returncode}"
+    if expired:
+        return False, "wall-clock time-out", cpu
+    if code != 0:
+        return False, f"exit code {code}", cpu
     if not re.search(pass_pattern, text, re.M):
-        return False, "no pass line"
+        return False, "no pass line", cpu
     if re.search(r"^%(Error|Fatal)|assertion .* failed", text, re.M):
-        return False, "error or assertion in log"
-    return True, ""
+        return False, "error or assertion in log", cpu
+    return True, "", cpu
 
 
 def script(cmd, log):
-    with open(log, "w") as out:
-        result = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
-    ok = result.returncode == 0 and re.search(r"^PASS$", log.read_text(), re.M)
-    return bool(ok), "" if ok else "mismatch or error"
+    code, _, cpu = call(cmd, log, cwd=ROOT)
+    ok = code == 0 and re.search(r"^PASS$", log.read_text(), re.M)
+    return bool(ok), "" if ok else "mismatch or error", cpu
+
+
+def outcome(ok, cpu, why):
+    return ok, "" if ok else why, cpu
 
 
 def cycles(log):
@@ -240,13 +259,12 @@ def main():
             first = Task(f"{target}.verilate", 1,
                          estimate.get(f"{target}.verilate", longest(".verilate")),
                          lambda obj=obj, args=args, log=log, why=why:
-                         (True, "") if verilate(obj, args, log) else (False, why),
+                         outcome(*verilate(obj, args, log), why),
                          kind="build")
             builds[target] = Task(f"{target}.compile", compile_cores,
                                   estimate.get(f"{target}.compile", longest(".compile")),
                                   lambda obj=obj, top=top, log=log, why=why:
-                                  (True, "") if compile_model(obj, top, log, compile_cores)
-                                  else (False, why),
+                                  outcome(*compile_model(obj, top, log, compile_cores), why),
                                   first, kind="build")
             tasks += [first, builds[target]]
         tasks.append(Task(name, 1, estimate.get(name, longest()),
@@ -259,18 +277,20 @@ def main():
                           lambda cmd=cmd, log=build_root / f"{name}.log": script(cmd, log)))
     schedule(tasks, max(1, opts.jobs))
 
-    # results with cycles and wall seconds, then the build steps
+    # results with cycles, wall and CPU seconds, then the build steps
     results = [] if opts.only else [(name, ok, why, None) for name, ok, why in missing]
     for task in tasks:
         if task.kind == "run":
             ran = task.after is None or task.after.result[0]
-            results.append((task.name, *task.result, task.wall if ran else None))
+            results.append((task.name, *task.result, task if ran else None))
     passed = failed = 0
     unexpected = []
-    for name, ok, why, wall in sorted(results):
-        count = cycles(build_root / f"{name}.log") if wall is not None else None
-        figures = "".join([f"  {count:,} cycles" if count is not None else "",
-                           f"  {wall:.0f} s" if wall is not None else ""])
+    for name, ok, why, task in sorted(results, key=lambda result: result[0]):
+        figures = ""
+        if task is not None:
+            count = cycles(build_root / f"{name}.log")
+            figures = f"  {count:,} cycles" if count is not None else ""
+            figures += f"  {task.wall:.0f} s (cpu {task.cpu:.0f} s)"
         if ok:
             passed += 1
             print(f"PASS  {name}{figures}")
@@ -281,10 +301,14 @@ def main():
             if name not in known:
                 unexpected.append(name)
     for target, task in builds.items():
-        if task.after.wall is not None:
-            compiled = f", compile {task.wall:.0f} s" if task.after.result[0] else ""
-            print(f"build {target}: verilate {task.after.wall:.0f} s{compiled}")
-    print(f"wall time {time.monotonic() - start:.0f} s on {opts.jobs} cores")
+        first = task.after
+        if first.wall is not None:
+            line = f"build {target}: verilate {first.wall:.0f} s (cpu {first.cpu:.0f} s)"
+            if first.result[0]:
+                line += f", compile {task.wall:.0f} s (cpu {task.cpu:.0f} s)"
+            print(line)
+    cpu = sum(task.cpu for task in tasks)
+    print(f"wall time {time.monotonic() - start:.0f} s (cpu {cpu:.0f} s) on {opts.jobs} cores")
     (build_root / "run_seconds.txt").write_text(
         "".join(f"{task.name} {task.wall:.0f}\n" for task in tasks if task.wall is not None))
 
