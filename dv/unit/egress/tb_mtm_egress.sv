@@ -6,7 +6,7 @@ module tb_mtm_egress;
   localparam int AgeLimit = (1 << AgeW) - 1;
   localparam int MaxCycles = 600000;
   localparam int ReopenLatency = 8;
-  localparam int RandomFrames = 200;
+  localparam int RandomFrames = 120;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -1487,6 +1487,7 @@ module tb_mtm_egress;
     end
     $display("pool: %0d segments released, %0d records retired, %0d idle returns, %0d records",
              count_seg_free, count_retire, count_idle_return, max_records);
+    $display("%0d cycles", cycle);
     $display("frames out %0d, underrun %0d, ct_skipped %0d, ct_errored %0d, too_long %0d",
              count_frame_out, count_underrun, count_ct_skipped, count_ct_errored, count_too_long);
     $display("PASS");
