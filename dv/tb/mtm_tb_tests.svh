@@ -300,6 +300,7 @@
   task automatic test_uniform(int load);
     int run;
     longint start;
+    word_t data;
     run = 200000;
     void'($value$plusargs("cycles=%d", run));
     for (int p = 0; p < NumPorts; p++) begin
@@ -310,7 +311,7 @@
     env.model.no_loss = 1;
     // the decision windows of the pool model do not hold under this much contention, and every
     // frame must arrive anyway
-    env.model.pool.strict = 0;
+    env.model.pool.strict = $test$plusargs("pool_strict");
 
     // run to the end even with losses, so the drop figures are printed
     mtm_log::max_errors = 1 << 30;
@@ -321,6 +322,9 @@
     check_counters();
     $display("%0d frames delivered in %0d cycles", delivered_count(), env.now - start);
     report_be_fate();
+    reg_read(RegPoolWatermark, data);
+    $display("at most %0d pool segments in use", data);
+    $display("%0s", env.model.pool.summary());
   endtask
 
   task automatic test_errors();
