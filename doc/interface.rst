@@ -666,6 +666,16 @@ R(y) is the wire time left at the start of cycle y, a multiple of 1/8 ns. R is
 with W(L) counted when ``tx_start_i`` is valid. R does not depend on the time
 input, so a step leaves it unchanged.
 
+The egress starts a cut-through frame with L set to its reserved length in
+bytes, 4 x (rsv_words - 1), because its final length is not known yet. When
+the last beat of a frame is taken and the frame is shorter than the L it
+started with, the egress sets ``tx_start_i.trim`` for that cycle with
+``tx_start_i.trim_bytes`` = D, the bytes it did not send. In that cycle y, F is
+first lowered to max(Tg(y - 1), F - 8 x D ns) and R(y) to max(0, R(y) - 8 x D
+ns), and the rules above then apply. A trim never comes in the cycle of a
+start, so both counts follow the frames actually on the wire and stay bounded
+while the MAC sends at line rate.
+
 Frames of both classes count in both, and so do frames started while gating is
 disabled. For a query in cycle c, with t = Tg(c + 2), and F and R taken at the
 start of cycle c - 1 (frames started up to cycle c - 2), ``be_fits`` in cycle

@@ -52,14 +52,20 @@ module mtm_egress_out
   logic m_first_q, m_first_d;
   class_e m_cls_q, m_cls_d;
   len_t m_len_q, m_len_d;
+  len_t start_len_q;
   egr_evt_t evt_q, evt_d;
 
   logic out_free;
   logic tx_start_now;
+  logic tx_trim_now;
   logic underrun_now;
 
   assign out_free = !m_tvalid_q || m_tready_i;
   assign tx_start_now = m_tvalid_q && m_tready_i && m_first_q;
+
+  // A cut-through frame starts with its reserved length on the wire model, so its last beat hands
+  // back the bytes it did not use.
+  assign tx_trim_now = m_tvalid_q && m_tready_i && m_tlast_q && !m_first_q && (start_len_q > m_len_q);
 
   // underrun in port terms, beat k due by first handshake + ceil(2.048 k)
   assign underrun_now = wire_q && !m_tvalid_q && (wire_taken_q < wire_due_q);
@@ -144,6 +150,7 @@ module mtm_egress_out
       m_first_q <= 1'b0;
       m_cls_q <= ClassBestEffort;
       m_len_q <= '0;
+      start_len_q <= '0;
       evt_q <= '0;
     end else begin
       out_underrun_q <= out_underrun_d;
@@ -159,6 +166,9 @@ module mtm_egress_out
       m_first_q <= m_first_d;
       m_cls_q <= m_cls_d;
       m_len_q <= m_len_d;
+      if (tx_start_now) begin
+        start_len_q <= m_len_q;
+      end
       evt_q <= evt_d;
     end
   end
@@ -166,7 +176,13 @@ module mtm_egress_out
   // outputs
   assign free_o = out_free;
   assign underrun_o = underrun_now;
-  assign tx_start_o = '{valid: tx_start_now, cls: m_cls_q, len_bytes: m_len_q};
+  assign tx_start_o = '{
+          valid: tx_start_now,
+          cls: m_cls_q,
+          len_bytes: m_len_q,
+          trim: tx_trim_now,
+          trim_bytes: start_len_q - m_len_q
+      };
   assign m_tvalid_o = m_tvalid_q;
   assign m_tdata_o = m_tdata_q;
   assign m_tkeep_o = m_tkeep_q;
@@ -186,5 +202,6 @@ module mtm_egress_out
   `MTM_ASSERT_KNOWN(a_axi_data_known,
                     m_tvalid_o ? {m_tdata_o, m_tkeep_o, m_tlast_o, m_tuser_o} : '0)
   `MTM_ASSERT(a_tx_start_first, tx_start_o.valid |-> m_tvalid_o && m_tready_i)
+  `MTM_ASSERT(a_tx_trim_last, tx_start_o.trim |-> m_tlast_o && !tx_start_o.valid)
 
 endmodule

@@ -94,6 +94,11 @@ module mtm_gate_guard
   logic drained;
   logic advance_ordinary;
   span_t tx_span;
+  span_t trim_span;
+  close_t trim_len;
+  busy_t busy_base;
+  line_t line_trim;
+  line_t line_base;
   logic [LineW:0] line_sum;
   logic [LineW:0] line_diff;
   line_t line_d;
@@ -239,9 +244,15 @@ module mtm_gate_guard
   assign tx_span = span_t'(tx_start_i.len_bytes) + span_t'(OverheadBytes);
   assign wire_len = tx_start_i.valid ? close_t'({tx_span, ByteShift'(0)}) : '0;
   assign wire_delta = $signed({1'b0, wire_len}) - $signed((CloseW + 1)'(advance_q));
-  assign busy_carry = {1'b0, busy_q} + (BusyW + 1)'(wire_len);
-  assign busy_drain = {1'b0, busy_q} + (BusyW + 1)'(wire_delta);
-  assign drained = busy_q <= busy_t'(advance_q);
+
+  // bytes that a cut-through frame reserved but did not send leave both counts at its last beat
+  assign trim_span = tx_start_i.trim ? span_t'(tx_start_i.trim_bytes) : '0;
+  assign trim_len = close_t'({trim_span, ByteShift'(0)});
+  assign busy_base = (busy_q > busy_t'(trim_len)) ? busy_q - busy_t'(trim_len) : '0;
+
+  assign busy_carry = {1'b0, busy_base} + (BusyW + 1)'(wire_len);
+  assign busy_drain = {1'b0, busy_base} + (BusyW + 1)'(wire_delta);
+  assign drained = busy_base <= busy_t'(advance_q);
   assign advance_ordinary = (advance_q >= AdvanceLow) && (advance_q <= AdvanceHigh);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,7 +272,9 @@ module mtm_gate_guard
   // Line-rate count of the wire, drained by the block clock whatever the time input does. It
   // rests at LineFloor, 17 ns for one advance and the fraction of the time input, so that its
   // nanosecond part is a busy time after the previous gate time like busy_q.
-  assign line_sum  = {1'b0, line_q} + (LineW + 1)'(tx_start_i.valid ? line_add(tx_span) : '0);
+  assign line_trim = line_add(trim_span);
+  assign line_base = (line_q > LineFloor + line_trim) ? line_q - line_trim : LineFloor;
+  assign line_sum  = {1'b0, line_base} + (LineW + 1)'(tx_start_i.valid ? line_add(tx_span) : '0);
   assign line_diff = line_sum - (LineW + 1)'(LineDrain);
 
   always_comb begin

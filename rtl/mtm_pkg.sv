@@ -235,6 +235,8 @@ package mtm_pkg;
     logic   valid;
     class_e cls;
     len_t   len_bytes;
+    logic   trim;
+    len_t   trim_bytes;
   } tx_start_t;
 
   // register window forwarded to the gate units

@@ -497,6 +497,9 @@ module tb_mtm_gate;
   int never_seen = 0;
   int frames_started = 0;
   int tx_hold = 0;
+  int trim_at = -1;
+  int trim_unused = 0;
+  int trims_sent = 0;
   bit traffic = 1'b1;
   int focus_len = 0;
   int first_fits = 0;
@@ -648,7 +651,12 @@ module tb_mtm_gate;
     end
 
     // line-rate count of the wire
-    line8_at[k+1] = line8_at[k] + (tx.valid ? 64 * (longint'(tx.len_bytes) + 20) : 0);
+    line8_at[k+1] = line8_at[k];
+    if (tx.trim) begin
+      line8_at[k+1] = (line8_at[k+1] > 64 * longint'(tx.trim_bytes)) ?
+          line8_at[k+1] - 64 * longint'(tx.trim_bytes) : 0;
+    end
+    line8_at[k+1] += tx.valid ? 64 * (longint'(tx.len_bytes) + 20) : 0;
     line8_at[k+1] = (line8_at[k+1] > 125) ? line8_at[k+1] - 125 : 0;
 
     // Frames on the wire in gate time through the advances actually applied. The end of a frame
@@ -697,6 +705,10 @@ module tb_mtm_gate;
     if (gate_valid(k)) begin
       longint unsigned w;
       w = wire_at[k];
+      if (tx.trim && gate_valid(k - 1)) begin
+        w = (w > gate_ns(k - 1) + 8 * longint'(tx.trim_bytes)) ? w - 8 * longint'(tx.trim_bytes) :
+            gate_ns(k - 1);
+      end
       if (gate_step(k) && gate_valid(k - 1)) begin
         w = gate_ns(k) + ((w > gate_ns(k - 1)) ? w - gate_ns(k - 1) : 0);
       end
@@ -728,11 +740,16 @@ module tb_mtm_gate;
     // egress model: query every cycle, start a frame the cycle after be_fits
     tx <= '0;
     if (tx_hold > 0) tx_hold--;
+    if (trim_at == k + 1 && trim_unused > 0) begin
+      tx <= '{valid: 1'b0, cls: ClassScheduled, len_bytes: '0, trim: 1'b1,
+              trim_bytes: 11'(trim_unused)};
+      trims_sent++;
+    end
     if (rate_mode) begin
       gate_query_t next_query;
       next_query = '0;
       if (rate_late == k + 1) begin
-        tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: 11'(rate_len)};
+        tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: 11'(rate_len), trim: 1'b0, trim_bytes: '0};
         rate_late  = -1;
         rate_blank = 2;
       end else if (rate_late < 0 && rate_blank > 0) begin
@@ -755,7 +772,7 @@ module tb_mtm_gate;
           rate_late = take;
           limit_late += int'(at_limit[k-1]);
         end else begin
-          tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: query_prev.len_bytes};
+          tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: query_prev.len_bytes, trim: 1'b0, trim_bytes: '0};
           rate_blank = 2;
         end
         if (at_limit[k-1] && chained[k-1]) limit_chained++;
@@ -767,11 +784,17 @@ module tb_mtm_gate;
       query <= next_query;
     end else begin
       if (traffic && status.be_fits && query_prev.valid && tx_hold == 0 && ($urandom % 4 == 0)) begin
-        tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: query_prev.len_bytes};
+        tx <= '{valid: 1'b1, cls: ClassBestEffort, len_bytes: query_prev.len_bytes, trim: 1'b0, trim_bytes: '0};
         tx_hold = int'(wire_of(int'(query_prev.len_bytes)) / 16) + 2;
       end else if (traffic && status.sched_open && tx_hold == 0 && ($urandom % 400 == 0)) begin
-        tx <= '{valid: 1'b1, cls: ClassScheduled, len_bytes: 11'(64 + $urandom % 200)};
-        tx_hold = 60;
+        int sent;
+        sent = 64 + int'($urandom % 200);
+        trim_unused = 4 * int'($urandom % 100);
+        tx <= '{valid: 1'b1, cls: ClassScheduled, len_bytes: 11'(sent + trim_unused), trim: 1'b0,
+                trim_bytes: '0};
+        // the last beat of a line-rate frame hands back the unused reserved bytes
+        trim_at = k + 2 + 2 * ((sent + 3) / 4);
+        tx_hold = trim_at - k + 2;
       end
       query_prev = query;
       if (focus_len > 0) begin
@@ -1386,14 +1409,15 @@ module tb_mtm_gate;
       $fatal(1, "cancels taken %0d refused %0d", cancels_taken, cancels_refused);
     end
     if (schedule_cycles < 1000) $fatal(1, "only %0d schedule cycles", schedule_cycles);
+    if (trims_sent < 10) $fatal(1, "only %0d cut-through trims", trims_sent);
     if (fits_seen == 0 || never_seen == 0 || frames_started == 0) begin
       $fatal(1, "guard band not exercised: fits %0d never %0d frames %0d", fits_seen, never_seen,
              frames_started);
     end
     $display("cycles %0d, schedule cycles %0d, gate checks %0d, guard checks %0d", cyc,
              schedule_cycles, checks_gate, checks_fits);
-    $display("steps %0d, best-effort frames %0d, fits %0d, never fits %0d", steps_done,
-             frames_started, fits_seen, never_seen);
+    $display("steps %0d, best-effort frames %0d, fits %0d, never fits %0d, trims %0d", steps_done,
+             frames_started, fits_seen, never_seen, trims_sent);
     $display("commits with a step in flight %0d, cancels %0d taken %0d refused", commits_in_flight,
              cancels_taken, cancels_refused);
     $display("openings of the longest window taking the frame %0d, resolver worst case %0d cycles",
