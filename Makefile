@@ -13,6 +13,7 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
 
 include syn/synth.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 all: lint test elab
 
@@ -50,6 +51,7 @@ model:
 
 # formal: SymbiYosys proofs of the buffer core (rules in dv/formal/formal.mk), outside CI
 # synth: Yosys and OpenSTA on the large build (rules in syn/synth.mk), outside CI
+# mutants: one-line RTL faults against the unit tests (rules in dv/mutants/mutants.mk)
 
 clean:
 	rm -rf $(BUILD_DIR)
