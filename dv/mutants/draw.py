@@ -48,9 +48,12 @@ def sub_first(pattern, replace):
     return apply
 
 
+# a non-blocking assignment is not a compare
+NON_BLOCKING = re.compile(r"^\s*[\w.\[\]:+\- ]*?\s<=\s")
+
+
 def compare(text):
-    # a non-blocking assignment is not a compare
-    nba = re.match(r"^\s*[\w.\[\]:+\- ]*?\s<=\s", text)
+    nba = NON_BLOCKING.match(text)
     start = nba.end() if nba else 0
     for match in re.finditer(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", text[start:]):
         old = match.group(1)
@@ -113,9 +116,16 @@ def flip_bit(text):
     return text[:match.start()] + ("1'b0" if match.group(1) == "1" else "1'b1") + text[match.end():]
 
 
+# variables of an enum type in the file at hand, which '0 cannot be assigned to
+ENUM_VARIABLES = set()
+
+
 def stuck(text):
     match = re.match(r"^(\s*(?:assign\s+)?[\w.\[\]:+\- ]*?\s(?:<=|=)\s)(.+?);$", text)
     if not match or re.fullmatch(r"'[01]|\d+'[bdh][0-9a-fA-F_]+|\d+", match.group(2)):
+        return None
+    target = re.sub(r"^\s*(assign\s+)?(\w+\s*:\s*)?", "", match.group(1))
+    if re.match(r"\w+", target).group(0) in ENUM_VARIABLES:
         return None
     return f"{match.group(1)}'0;"
 
@@ -159,8 +169,11 @@ def first_fault(text):
 
 
 def is_control(code):
-    if re.search(r"\b(if|case|unique|priority)\b|\?|==|!=|&&|\|\||!|(?<![<>=!])[<>](?![<>=])|>=",
-                 code.replace(" <= ", " = ", 1)):
+    nba = NON_BLOCKING.match(code)
+    if nba:
+        code = code[:nba.end() - 3] + " = " + code[nba.end():]
+    if re.search(r"\b(if|case|unique|priority)\b|\?|==|!=|&&|\|\||!|(?<![<>=!])[<>](?![<>=])|[<>]=",
+                 code):
         return True
     lhs = ASSIGN_LHS.match(code)
     if lhs:
@@ -173,6 +186,11 @@ def is_control(code):
 def candidates(path):
     """Yield (line number, text, class, operator, new text) for each line that can take a fault."""
     lines = (ROOT / path).read_text().splitlines()
+    ENUM_VARIABLES.clear()
+    for line in lines:
+        declared = re.match(r"\s*\w+_e\s+(?:\[[^\]]*\]\s*)*([\w\s,]+);", line)
+        if declared:
+            ENUM_VARIABLES.update(name.strip() for name in declared.group(1).split(","))
 
     # elaboration checks: the generate condition in front of each $error
     skip = set()
@@ -246,10 +264,35 @@ def unit_test(unit, path):
     return min(users)[2]
 
 
+def add_rows(path, pools, unit, kind, count):
+    """Append rows for one unit and class; lines of rows that left the table stay excluded."""
+    text = path.read_text()
+    used = set(re.findall(r"(rtl/\S+?\.sv)\t(\d+)\t", text))
+    used |= set(re.findall(r"(rtl/\S+?\.sv):(\d+)", text))
+    rows = [row for row in pools.get((unit, kind), []) if (row[0], str(row[1])) not in used]
+    numbers = [int(number) for number in re.findall(r"^#? ?m(\d+)\b", text, re.M)]
+    with tempfile.NamedTemporaryFile(prefix="mtm_shuf_") as source:
+        source.write(RANDOM_SOURCE)
+        source.flush()
+        drawn = shuf(rows, count, source.name)
+    commit = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", "HEAD"],
+                            stdout=subprocess.PIPE, text=True, check=True).stdout.strip()
+    with open(path, "a") as out:
+        out.write(f"# added by dv/mutants/draw.py --add {unit} {kind} {count} "
+                  f"from the RTL of commit {commit}\n")
+        for offset, (file, number, old, operator, new) in enumerate(drawn, 1):
+            fields = (unit, file, number, kind, operator, old, new, unit_test(unit, file))
+            out.write(f"m{max(numbers) + offset:02d}\t" + "\t".join(map(str, fields)) + "\n")
+    print(f"{len(drawn)} rows added to {path}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", type=Path, default=HERE / "table.tsv")
     parser.add_argument("--list", action="store_true", help="print the candidates and stop")
+    parser.add_argument("--add", nargs=3, metavar=("UNIT", "CLASS", "COUNT"),
+                        help="append rows of one unit and class, on lines the table never held")
     opts = parser.parse_args()
 
     pools = {}
@@ -262,6 +305,8 @@ def main():
             for path, number, text, operator, new in rows:
                 print(f"{unit}\t{kind}\t{path}:{number}\t{operator}\t{text}")
         return 0
+    if opts.add:
+        return add_rows(opts.out, pools, opts.add[0], opts.add[1], int(opts.add[2]))
     if opts.out.exists():
         sys.exit(f"{opts.out} exists; rows are never drawn again, only added")
 
