@@ -1,0 +1,416 @@
+Mutation testing
+================
+
+The mutants are deliberate test bugs. Each one changes a single line of a
+unit's RTL in a scratch copy of ``rtl/`` and ``dv/``, never in the product,
+and ``make mutants`` expects the unit testbench named for it to fail. The
+lines were drawn once with ``shuf``, and every fault comes from a fixed list
+of operators. The table of mutants, ``dv/mutants/table.tsv``, was committed
+before any mutant was run.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Test
+   * - ``mtm_bankarray``
+     - ``mtm_bankarray.sv`` and the RAM wrappers ``mtm_sram_sp.sv`` and
+       ``mtm_sram_2p.sv``
+     - ``unit_bankarray``, or ``unit_ingress`` for ``mtm_sram_2p.sv``
+   * - ``mtm_egress``
+     - ``mtm_egress*.sv``
+     - ``unit_egress``
+   * - ``mtm_gate``
+     - ``mtm_gate*.sv``
+     - ``unit_gate``
+   * - ``mtm_ingress``
+     - ``mtm_ingress*.sv``
+     - ``unit_ingress``
+   * - ``mtm_pool``
+     - ``mtm_pool.sv``
+     - ``unit_pool``
+   * - ``mtm_regs``
+     - ``mtm_regs*.sv``
+     - ``unit_regs``
+   * - ``mtm_reserve``
+     - ``mtm_reserve*.sv``
+     - ``unit_reserve``
+
+A row names the unit's own testbench. The bankarray testbench does not
+build ``mtm_sram_2p.sv``, so a fault there is run against the smallest unit
+testbench that does.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` reads the unit files and keeps the lines on which an
+operator applies. It leaves out comments, blank lines, module headers and
+port lists, declarations, assertion macros, code under ``ifdef`` (the
+synthesis macro branches and the simulation-only check logic), loop headers
+and the generate conditions of elaboration checks. A loop header only
+unrolls the lines below it, and a bound past the array would index outside
+it, which the language leaves undefined.
+
+A line is control when it holds a condition, a case, a conditional
+operator, a compare or a logical operator, or when it assigns a valid,
+ready, enable, state, grant or similar handshake signal. Every other line is
+data. The script draws two control and two data lines per unit, and the
+last line of each class goes to the unit with the most candidates of that
+class (``mtm_gate`` for control, ``mtm_egress`` for data), 15 of each in
+all. ``shuf`` takes a fixed random source, 1 MiB of repeated ``montuno``
+lines (the bytes of ``yes montuno | head -c 1M``), so the draw can be
+repeated.
+
+Each line takes the first operator of this list that applies to it, at its
+first place on the line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``eq``
+     - ``==`` to ``!=``
+   * - ``ne``
+     - ``!=`` to ``==``
+   * - ``and``
+     - ``&&`` to ``||``
+   * - ``or``
+     - ``||`` to ``&&``
+   * - ``compare``
+     - ``<`` to ``<=``, ``>`` to ``>=``, ``<=`` to ``<``, ``>=`` to ``>``
+       (a non-blocking assignment is not a compare)
+   * - ``not``
+     - a logical negation dropped
+   * - ``plus_one``, ``minus_one``
+     - ``+ 1`` or ``- 1`` to ``+ 0`` or ``- 0``, outside index and cast
+       widths
+   * - ``ternary``
+     - the two arms of a conditional operator swapped
+   * - ``const``
+     - ``1'b1`` to ``1'b0`` or back
+   * - ``index``
+     - a constant bit index, or an index ``N-1``, off by one
+   * - ``stuck``
+     - the right-hand side of an assignment replaced by ``'0``, except for
+       an enum variable
+
+Each row of the table gives the id, unit, file, line, class, operator, the
+old text, the new text and the test. Rows are only added to the table, with
+``draw.py --add UNIT CLASS COUNT``, which draws among the lines that the
+table never held. A row leaves the table only when it does not build or its
+line is gone, and a comment in the table takes its place.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three rows of the first draw assigned ``'0`` to an enum variable, which
+Verilator refuses (``ENUMVALUE``): m14 (``mtm_gate_exec.sv`` line 137), m25
+and m26 (``mtm_regs.sv`` lines 155 and 147). The ``stuck`` operator was then
+changed to skip enum variables, and a compare on a continuation line was
+counted as control. None of the other rows changed with this. Rows m31 (gate,
+data), m32 and m33 (regs, data) were added in their place. The first 30 rows
+come from ``draw.py`` as committed with the table.
+
+Running the mutants
+-------------------
+
+``make mutants`` runs ``dv/mutants/run.py`` with ``MUTANTS_DIR`` (default
+``$(BUILD_DIR)/mutants``) as its scratch and log folder and ``MUTANTS_JOBS``
+cores (default 2). It first builds every named testbench from an unchanged
+copy and runs it. That run must pass, or each mutant of that test ends in
+an error. For each mutant it then copies ``rtl/`` and ``dv/`` again, replaces
+the old text on the given line (the old text must appear there exactly
+once), and builds and runs the test with the copy's own ``dv/run_tests.py``
+functions, so flags, plusargs and pass lines are those of ``make test``. The
+build starts from the unchanged build's objects. Generated files equal to
+the unchanged ones keep their time stamps, so only the code that the fault
+changed is compiled again. Mutants run in parallel, one core each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - killed
+     - the test failed through a testbench check, an assertion or the
+       testbench's cycle watchdog (a ``%Fatal`` or ``%Error`` line in the log)
+   * - survived
+     - the test passed
+   * - equivalent
+     - the test passed and ``eqy`` with ``dv/mutants/eqy/<id>.eqy`` proves
+       the mutated RTL equivalent to the product
+   * - waived
+     - the test passed and ``dv/mutants/waivers.txt`` gives a reason (at
+       most two rows)
+   * - error
+     - the mutant did not build, its line did not hold the old text, the
+       run hit the wall-clock time-out or ended without a check in the log
+
+A survivor that is neither equivalent nor waived, an error, or a test that
+fails without a mutant makes the target fail. A build error or a time-out
+is never counted as a kill.
+
+Results
+-------
+
+The table below is from one run of ``make mutants`` on 2 cores of a shared
+machine, and the figures after it are from the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Line
+     - Old
+     - New
+     - Test
+     - Result
+   * - m01
+     - bankarray
+     - ``mtm_sram_sp.sv`` 84
+     - ``if (req_i && we_i) begin``
+     - ``if (req_i || we_i) begin``
+     - ``unit_bankarray``
+     - killed, testbench check
+   * - m02
+     - bankarray
+     - ``mtm_bankarray.sv`` 65
+     - ``assign rd_busy_o[b] = bank_read;``
+     - ``assign rd_busy_o[b] = '0;``
+     - ``unit_bankarray``
+     - killed, testbench check
+   * - m03
+     - bankarray
+     - ``mtm_sram_2p.sv`` 143
+     - ``rd_data_q <= mem_q[rd_addr_i];``
+     - ``rd_data_q <= '0;``
+     - ``unit_ingress``
+     - killed, testbench check
+   * - m04
+     - bankarray
+     - ``mtm_sram_sp.sv`` 85
+     - ``mem_q[addr_i] <= wdata_i;``
+     - ``mem_q[addr_i] <= '0;``
+     - ``unit_bankarray``
+     - killed, testbench check
+   * - m05
+     - egress
+     - ``mtm_egress_reader.sv`` 246
+     - ``age: head_match ? age_inc(head_status_i.age) : AgeMax``
+     - ``age: head_match ? AgeMax : age_inc(head_status_i.age)``
+     - ``unit_egress``
+     - killed, testbench check
+   * - m06
+     - egress
+     - ``mtm_egress.sv`` 107
+     - ``assign put_back = head_alone && (head.cls == ClassScheduled) && (head.age >= DecideAge) &&``
+     - ``assign put_back = head_alone && (head.cls != ClassScheduled) && (head.age >= DecideAge) &&``
+     - ``unit_egress``
+     - killed, testbench check
+   * - m07
+     - egress
+     - ``mtm_egress_reader.sv`` 181
+     - ``rd_known_d = rd_known_q;``
+     - ``rd_known_d = '0;``
+     - ``unit_egress``
+     - killed, cycle watchdog
+   * - m08
+     - egress
+     - ``mtm_egress_fifo.sv`` 50
+     - ``rd_ptr_q <= ptr_inc(rd_ptr_q);``
+     - ``rd_ptr_q <= '0;``
+     - ``unit_egress``
+     - killed, testbench check
+   * - m09
+     - egress
+     - ``mtm_egress.sv`` 208
+     - ``pace_words = (scaled >> 8) + 1'b1;``
+     - ``pace_words = (scaled >> 8) + 1'b0;``
+     - ``unit_egress``
+     - killed, testbench check
+   * - m10
+     - gate
+     - ``mtm_gate.sv`` 98
+     - ``assign take_req = cfg_req_i.valid && mine && !served_q && (reg_state_q == RegIdle);``
+     - ``assign take_req = cfg_req_i.valid && mine && !served_q && (reg_state_q != RegIdle);``
+     - ``unit_gate``
+     - killed, testbench check
+   * - m11
+     - gate
+     - ``mtm_gate.sv`` 143
+     - ``commit_refuse = check_refuse;``
+     - ``commit_refuse = '0;``
+     - ``unit_gate``
+     - killed, testbench check
+   * - m12
+     - gate
+     - ``mtm_gate_exec.sv`` 104
+     - ``fetched.close_gap = fetch_close_q;``
+     - ``fetched.close_gap = '0;``
+     - ``unit_gate``
+     - killed, testbench check
+   * - m13
+     - gate
+     - ``mtm_gate.sv`` 154
+     - ``pend_due_q <= 1'b0;``
+     - ``pend_due_q <= 1'b1;``
+     - ``unit_gate``
+     - killed, assertion ``DueOnlyPending``
+   * - m15
+     - ingress
+     - ``mtm_ingress.sv`` 213
+     - ``assign first_new = '{dest: dest_port, words: sched_words, itime: itime_i};``
+     - ``assign first_new = '0;``
+     - ``unit_ingress``
+     - killed, assertion ``SchedLastWithinReservation``
+   * - m16
+     - ingress
+     - ``mtm_ingress_ctfifo.sv`` 58
+     - ``((head_count_q + head_count_t'(inflight_q)) < head_count_t'(HeadDepth));``
+     - ``((head_count_q + head_count_t'(inflight_q)) <= head_count_t'(HeadDepth));``
+     - ``unit_ingress``
+     - killed, assertion ``CtFifoHeadRoom``
+   * - m17
+     - ingress
+     - ``mtm_ingress.sv`` 313
+     - ``sched_rsp_due_q <= 1'b0;``
+     - ``sched_rsp_due_q <= 1'b1;``
+     - ``unit_ingress``
+     - killed, assertion ``SchedRspOnTime``
+   * - m18
+     - ingress
+     - ``mtm_ingress_staging.sv`` 327
+     - ``reads_left_q <= reads_left_d;``
+     - ``reads_left_q <= '0;``
+     - ``unit_ingress``
+     - killed, cycle watchdog
+   * - m19
+     - pool
+     - ``mtm_pool.sv`` 90
+     - ``if (grant_i && grant_port_i == port_t'(p)) begin``
+     - ``if (grant_i && grant_port_i != port_t'(p)) begin``
+     - ``unit_pool``
+     - killed, testbench check
+   * - m20
+     - pool
+     - ``mtm_pool.sv`` 123
+     - ``assign free_valid_o = free_found;``
+     - ``assign free_valid_o = '0;``
+     - ``unit_pool``
+     - killed, testbench check
+   * - m21
+     - pool
+     - ``mtm_pool.sv`` 89
+     - ``held_d[p] = held_q[p];``
+     - ``held_d[p] = '0;``
+     - ``unit_pool``
+     - killed, testbench check
+   * - m22
+     - pool
+     - ``mtm_pool.sv`` 67
+     - ``link_d  = link_q;``
+     - ``link_d  = '0;``
+     - ``unit_pool``
+     - killed, testbench check
+   * - m23
+     - regs
+     - ``mtm_regs.sv`` 164
+     - ``end else if ((queue_addr.region == QueueRegion) && (int'(queue_addr.index) < NumQueues)) begin``
+     - ``end else if ((queue_addr.region != QueueRegion) && (int'(queue_addr.index) < NumQueues)) begin``
+     - ``unit_regs``
+     - killed, testbench check
+   * - m24
+     - regs
+     - ``mtm_regs.sv`` 156
+     - ``end else if (paddr_i == AddrPoolCfg) begin``
+     - ``end else if (paddr_i != AddrPoolCfg) begin``
+     - ``unit_regs``
+     - killed, testbench check
+   * - m27
+     - reserve
+     - ``mtm_reserve.sv`` 268
+     - ``wr_cmd_o[p] = wr_grant[p] ? wr_place[p] : '0;``
+     - ``wr_cmd_o[p] = wr_grant[p] ? '0 : wr_place[p];``
+     - ``unit_reserve``
+     - killed, testbench check
+   * - m28
+     - reserve
+     - ``mtm_reserve.sv`` 238
+     - ``wr_vpos[p] = wr_req_i[p].rewrite ? base_q[wr_ctx[p]] : next_q[wr_ctx[p]];``
+     - ``wr_vpos[p] = wr_req_i[p].rewrite ? next_q[wr_ctx[p]] : base_q[wr_ctx[p]];``
+     - ``unit_reserve``
+     - killed, assertion ``BestEffortWordPlaced``
+   * - m29
+     - reserve
+     - ``mtm_reserve_be.sv`` 254
+     - ``place_next.offset = offset_t'(check_q.words);``
+     - ``place_next.offset = '0;``
+     - ``unit_reserve``
+     - killed, assertion ``PoolOffsetNeverZero``
+   * - m30
+     - reserve
+     - ``mtm_reserve.sv`` 244
+     - ``wr_place[p] = run_place(wr_queue[p], '0, wr_vpos[p]);``
+     - ``wr_place[p] = '0;``
+     - ``unit_reserve``
+     - killed, testbench check
+   * - m31
+     - gate
+     - ``mtm_gate_guard.sv`` 271
+     - ``line_d = LineFar;``
+     - ``line_d = '0;``
+     - ``unit_gate``
+     - waived
+   * - m32
+     - regs
+     - ``mtm_regs.sv`` 194
+     - ``assign pool_cfg_wdata = pool_cfg_word_t'(pwdata_i);``
+     - ``assign pool_cfg_wdata = '0;``
+     - ``unit_regs``
+     - killed, testbench check
+   * - m33
+     - regs
+     - ``mtm_regs.sv`` 248
+     - ``pool_cfg_d   = pool_cfg_q;``
+     - ``pool_cfg_d   = '0;``
+     - ``unit_regs``
+     - killed, testbench check
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+   * - mutants killed, waived, survived, in error
+     - 29, 1, 0, 0 of 30
+     - ``make mutants``
+   * - kills by a testbench check, an RTL assertion, a cycle watchdog
+     - 21, 6, 2
+     - ``make mutants``
+   * - wall time on 2 cores
+     - 33 min 45 s, of which about 19 min build and run the seven
+       testbenches without a mutant
+     - ``make mutants``
+   * - CPU time (user and system, all processes)
+     - 1,744 s
+     - ``make mutants``
+
+Waivers
+-------
+
+m31 changes the saturation of the line-rate count in ``mtm_gate_guard``.
+The count reaches ``LineFar`` only when about ten maximum frames are started
+ahead of the wire, and a port starts a frame only after the previous one has
+left. Any run that reaches the branch fires ``LineBelowLimit`` in the
+unmutated guard, so no passing test can take it. The mutant sets the count
+to zero there instead, which fires ``LineAboveFloor`` one cycle later.
+
+No survivor has an ``eqy`` configuration, so the equivalence path of the
+runner has not proved any mutant.
