@@ -47,12 +47,14 @@ def apply_mutant(work, row):
     path = work / row["file"]
     lines = path.read_text().split("\n")
     number = int(row["line"])
-    if number > len(lines) or row["old"] not in lines[number - 1]:
-        raise LookupError(f"{row['file']}:{number} does not hold the old text")
-    if lines[number - 1].count(row["old"]) != 1:
-        raise LookupError(f"{row['file']}:{number} holds the old text more than once")
+    # the RTL moves on after the draw, so a row follows its text to the nearest line that holds it
+    found = [i + 1 for i, line in enumerate(lines) if line.count(row["old"]) == 1]
+    if not found:
+        raise LookupError(f"{row['file']}: the line of {row['id']} is gone")
+    number = min(found, key=lambda n: (abs(n - number), n))
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
     path.write_text("\n".join(lines))
+    return number
 
 
 def load_runner(work):
@@ -187,7 +189,7 @@ def main():
             return row, "error", f"{row['test']} does not pass without the mutant", t0
         copy_source(work)
         try:
-            apply_mutant(work, row)
+            row = dict(row, line=str(apply_mutant(work, row)))
         except LookupError as error:
             return row, "error", str(error), t0
         log = out / f"{row['id']}.build.log"
