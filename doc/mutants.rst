@@ -124,8 +124,10 @@ Running the mutants
 cores (default 2). It first builds every named testbench from an unchanged
 copy and runs it. That run must pass, or each mutant of that test ends in
 an error. For each mutant it then copies ``rtl/`` and ``dv/`` again, replaces
-the old text on the given line (the old text must appear there exactly
-once), and builds and runs the test with the copy's own ``dv/run_tests.py``
+the old text on the line nearest the given one that holds it exactly once
+(the RTL moves on after the draw, and a row whose text is gone from its
+file ends in an error), and builds and runs the test with the copy's own
+``dv/run_tests.py``
 functions, so flags, plusargs and pass lines are those of ``make test``. The
 build starts from the unchanged build's objects. Generated files equal to
 the unchanged ones keep their time stamps, so only the code that the fault
