@@ -323,11 +323,11 @@ never spans more than two segments, and its placement is fixed at reservation.
 While the queue's reservation position is in its fixed segment:
 
 * The frame detours when the pool is enabled (``POOL_CFG.ENABLE``), the queue
-  has fewer than two detour records, a pool segment is free, and either the
-  queue is above its threshold or W exceeds the fixed free words. It is
-  placed at word 0 of the free segment with the lowest number. The queue
-  records a detour: the vpos of the frame (leave point), the segment, and the
-  fixed count (return count). h grows by one.
+  has a free detour record (a queue keeps at most four), a pool segment is
+  free, and either the queue is above its threshold or W exceeds the fixed
+  free words. It is placed at word 0 of the free segment with the lowest
+  number. The queue records a detour: the vpos of the frame (leave point),
+  the segment, and the fixed count (return count). h grows by one.
 * Otherwise the frame is placed in the fixed segment when W is at most the
   fixed free words, at offset ``fixed count mod SegWords``, and the fixed count
   grows by W.
@@ -353,9 +353,9 @@ still open):
 
 A dropped frame counts as pool_full when it would have taken a pool segment
 (the pool is enabled, the queue is above its threshold or the words do not
-fit in the fixed free words, and, in the fixed segment, the queue has fewer
-than two detour records) but no segment is free. Every other drop counts as
-be_full. A dropped frame changes no count, no record and no link.
+fit in the fixed free words, and, in the fixed segment, the queue has a free
+detour record) but no segment is free. Every other drop counts as be_full. A
+dropped frame changes no count, no record and no link.
 
 The fixed words released are counted at the release position. While the
 release position is in the fixed segment, the fixed words before it are
@@ -393,8 +393,7 @@ At most one segment is granted a cycle, because the reservation pipeline
 decides one frame a cycle. Several segments can be released in one cycle.
 A placement decided in a cycle uses the release position and the fixed words
 released of that cycle. A segment released in that cycle still counts in h,
-and a detour record retired in that cycle no longer counts against the limit
-of two records.
+and a detour record retired in that cycle is already free.
 
 Clearing ``POOL_CFG.ENABLE`` stops new detours and new continuations into
 the pool. Frames already placed in the pool are read as usual, and a queue in

@@ -60,7 +60,7 @@ package mtm_pkg;
   localparam int unsigned PoolSegW = (NumPoolSegs > 1) ? $clog2(NumPoolSegs) : 1;
   localparam int unsigned SegCountW = $clog2(NumPoolSegs + 1);
   localparam int unsigned FixCountW = SegW + 1;
-  localparam int unsigned MaxDetours = 2;
+  localparam int unsigned MaxDetours = 4;
   localparam int unsigned ThresholdW = 10;
   localparam int unsigned ThresholdReset = 717;
 

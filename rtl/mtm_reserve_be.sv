@@ -42,6 +42,7 @@ module mtm_reserve_be
   localparam int unsigned ScaleShift = ThresholdW - SegW;
   localparam int unsigned CmpW = ((VposW + ScaleShift > LimitW) ? VposW + ScaleShift : LimitW) + 1;
   localparam int unsigned RecordW = $clog2(MaxDetours + 1);
+  localparam int unsigned RecordIndexW = (MaxDetours > 1) ? $clog2(MaxDetours) : 1;
   localparam int unsigned WordsW = (RsvW > FixCountW) ? RsvW : FixCountW;
 
   typedef logic [OffsetW-1:0] offset_t;
@@ -96,6 +97,8 @@ module mtm_reserve_be
   logic          [NumPorts-1:0]                 above;
   fix_count_t    [NumPorts-1:0]                 fixed_free;
   record_count_t [NumPorts-1:0]                 records;
+  fix_count_t    [NumPorts-1:0]                 newest_return;
+  logic          [NumPorts-1:0]                 later_records;
   logic          [NumPorts-1:0]                 idle_return;
   logic          [NumPorts-1:0]                 retire;
 
@@ -177,8 +180,16 @@ module mtm_reserve_be
       above[q] = (cmp_t'(used[q]) << ScaleShift) > cmp_t'(limit[q]);
       fixed_free[q] = fix_count_t'(SegWords) - (place_q[q].fix_count - read_evt_i[q].fixed_release);
       records[q] = '0;
+      newest_return[q] = '0;
+      later_records[q] = 1'b0;
       for (int unsigned r = 0; r < MaxDetours; r++) begin
         records[q] = records[q] + record_count_t'(detour_q[q][r].valid);
+        if (detour_q[q][r].valid) begin
+          newest_return[q] = detour_q[q][r].ret_count;
+        end
+        if (r > 0 && detour_q[q][r].valid) begin
+          later_records[q] = 1'b1;
+        end
       end
       records[q] = records[q] - record_count_t'(read_evt_i[q].retire);
     end
@@ -299,7 +310,7 @@ module mtm_reserve_be
       place_d[check_q.target] = place_next;
     end
     if (detour) begin
-      detour_d[check_q.target][target_records[RecordW-2:0]] = '{
+      detour_d[check_q.target][target_records[RecordIndexW-1:0]] = '{
           valid: 1'b1,
           leave: rsv_ptr,
           first: pool_free_seg_i,
@@ -370,7 +381,9 @@ module mtm_reserve_be
     `MTM_ASSERT(ResponseLatency, be_rsv_rsp_o[p].valid == $past(be_rsv_ack_o[p], Latency))
   end
   for (genvar q = 0; q < NumPorts; q++) begin : gen_check_queue
-    `MTM_ASSERT(RecordsInOrder, detour_q[q][1].valid |-> detour_q[q][0].valid)
+    for (genvar r = 1; r < MaxDetours; r++) begin : gen_check_record
+      `MTM_ASSERT(RecordsInOrder, detour_q[q][r].valid |-> detour_q[q][r-1].valid)
+    end
     `MTM_ASSERT(RecordWhileInPool, place_q[q].in_pool |-> detour_q[q][0].valid)
     `MTM_ASSERT(RetireOnlyRecord, read_evt_i[q].retire |-> detour_q[q][0].valid)
     `MTM_ASSERT(
@@ -379,15 +392,11 @@ module mtm_reserve_be
     `MTM_ASSERT(OffsetInSegment, place_q[q].offset <= offset_t'(SegWords))
     `MTM_ASSERT(PoolOffsetNeverZero, place_q[q].in_pool |-> place_q[q].offset != '0)
     `MTM_ASSERT(IdleReturnOneRecord,
-                idle_return[q] |-> !detour_q[q][1].valid && !read_evt_i[q].retire &&
+                idle_return[q] |-> !later_records[q] && !read_evt_i[q].retire &&
                 detour_q[q][0].ret_count == place_q[q].fix_count)
     `MTM_ASSERT(IdleReturnHeld, idle_return[q] |-> !(ok && check_q.target == port_t'(q)))
-    `MTM_ASSERT(PoolFixedCountIsReturn,
-                place_q[q].in_pool && !detour_q[q][1].valid |->
-                detour_q[q][0].ret_count == place_q[q].fix_count)
     `MTM_ASSERT(PoolFixedCountIsNewest,
-                place_q[q].in_pool && detour_q[q][1].valid |->
-                detour_q[q][1].ret_count == place_q[q].fix_count)
+                place_q[q].in_pool |-> newest_return[q] == place_q[q].fix_count)
   end
 
 endmodule
