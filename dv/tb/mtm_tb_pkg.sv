@@ -656,6 +656,7 @@ package mtm_tb_pkg;
 
   // pool rules of the best-effort queues
   localparam int SegWords = 1024;
+  localparam int DetourRecords = 4;
   localparam int PoolSegs = NumBanks / FixedBanks - 2 * NumPorts;
   localparam int unsigned RegPoolCfg = 'h0010;
   localparam int unsigned RegPoolStatus = 'h0014;
@@ -993,7 +994,7 @@ package mtm_tb_pkg;
       int part;
       above = longint'(1024) * occupancy > longint'(threshold) * capacity;
       if (!in_pool) begin
-        want = enable && records < 2 && (above || words > fixed_free);
+        want = enable && records < DetourRecords && (above || words > fixed_free);
         if (want && segment_free) return 1 << PlaceDetour;
         if (words <= fixed_free) return 1 << PlaceFixed;
         return want ? (1 << DropPoolFull) : (1 << DropBeFull);
