@@ -250,7 +250,7 @@ module tb_mtm_reserve;
   int                             n_place         [    place_e];
   int                             n_exact_end;
   int                             n_open_decided;
-  int                             n_two_records;
+  int                             n_all_records;
   int                             n_idle_return;
   int                             n_seg_free;
   int                             n_retire;
@@ -614,7 +614,7 @@ module tb_mtm_reserve;
 
     first  = '{default: 0};
     second = '{default: 0};
-    if (records == MaxDetours) n_two_records++;
+    if (records == MaxDetours) n_all_records++;
     if (!queue_m[q].in_pool) begin
       want_pool = cfg_m.enable && records < MaxDetours && (above || words > fixed_free);
       if (want_pool && free_seg >= 0) begin
@@ -1435,10 +1435,11 @@ module tb_mtm_reserve;
     expect_that(n_idle_return == returns + 1 && held_m[queue] == 0, "exact, idle return");
   endtask
 
-  // two detour records, and a third detour refused as be_full
-  task automatic test_two_records();
+  // every detour record in use, and the next detour refused as be_full
+  task automatic test_all_records();
     int queue = 10;
     int p = 3;
+    int last_free;
     set_pool(1, 1023);
     egress_stall[queue] = 1;
     be_expect(p, queue, 382, PlaceFixed, "records, fixed 1");
@@ -1456,8 +1457,19 @@ module tb_mtm_reserve;
     be_expect(p, queue, 382, PlaceSegment, "records, second segment 1");
     be_expect(p, queue, 382, PlaceReturn, "records, second return");
     expect_that(fixed_free(queue) == 140, "records, fixed free words");
-    be_refused(p, queue, 382, RsvQueueFull, "records, no third detour");
-    be_expect(p, queue, 140, PlaceFixed, "records, the rest of the fixed segment");
+
+    // each later detour returns with 40 words to the fixed segment
+    for (int r = 3; r <= MaxDetours; r++) begin
+      be_expect(p, queue, 300, PlaceDetour, $sformatf("records, detour %0d", r));
+      be_expect(p, queue, 382, PlaceSegment, $sformatf("records, segment of detour %0d", r));
+      be_expect(p, queue, 382, PlaceReturn, $sformatf("records, return %0d", r));
+    end
+    last_free = 140 - 40 * (MaxDetours - 2);
+    expect_that(record_m[queue].size() == MaxDetours && held_m[queue] == MaxDetours,
+                "records, every record in use");
+    expect_that(fixed_free(queue) == last_free, "records, fixed free words at the last record");
+    be_refused(p, queue, 382, RsvQueueFull, "records, no detour past the last record");
+    be_expect(p, queue, last_free, PlaceFixed, "records, the rest of the fixed segment");
     drain(queue);
     expect_that(held_m[queue] == 0 && record_m[queue].size() == 0, "records, all released");
   endtask
@@ -1686,7 +1698,7 @@ module tb_mtm_reserve;
     test_threshold_detour();
     test_fit_detour();
     test_exact_end();
-    test_two_records();
+    test_all_records();
     test_fixed_room();
     test_pool_full();
     test_forward_queue();
@@ -1704,6 +1716,17 @@ module tb_mtm_reserve;
       for (int q = 0; q < N; q++) begin
         idle_block[q]  = $urandom_range(7) == 0;
         egress_rate[q] = $urandom_range(3) == 0 ? 0 : 40;
+      end
+      steps(1000);
+    end
+
+    // closing phase with the pool off and half the queues stalled, for best-effort refusals
+    // under random traffic, which the pool phases seldom reach
+    for (int k = 0; k < 4; k++) begin
+      set_pool(0, thresholds[$urandom_range(4)]);
+      for (int q = 0; q < N; q++) begin
+        idle_block[q]  = $urandom_range(7) == 0;
+        egress_rate[q] = $urandom_range(1) == 0 ? 0 : 40;
       end
       steps(1000);
     end
@@ -1731,13 +1754,13 @@ module tb_mtm_reserve;
              n_place[PlaceFixed], n_place[PlaceSegment], n_place[PlaceDetour],
              n_place[PlaceContinue], n_place[PlaceReturn]);
     $display(
-        "exact ends %0d open decided %0d two records %0d idle returns %0d seg frees %0d retires %0d pool writes %0d",
-        n_exact_end, n_open_decided, n_two_records, n_idle_return, n_seg_free, n_retire,
+        "exact ends %0d open decided %0d all records %0d idle returns %0d seg frees %0d retires %0d pool writes %0d",
+        n_exact_end, n_open_decided, n_all_records, n_idle_return, n_seg_free, n_retire,
         n_pool_writes);
     expect_that(n_collision > 100 && n_read_block > 100 && n_same_cycle > 10, "coverage, writes");
     expect_that(n_back_to_back > 10 && n_sched_full > 10 && n_sched_busy > 10, "coverage, rsv");
     expect_that(n_be_full > 10 && n_ring_drop > 10 && n_age_saturated > 0, "coverage, refusals");
-    expect_that(n_pool_full > 0 && n_two_records > 0, "coverage, pool refusals");
+    expect_that(n_pool_full > 0 && n_all_records > 0, "coverage, pool refusals");
     expect_that(
         n_place[PlaceDetour] > 100 && n_place[PlaceContinue] > 20 && n_place[PlaceReturn] > 20,
         "coverage, placements");
