@@ -30,7 +30,8 @@ Findings on the first plan
      - high
      - The part of a frame that lands in the fixed segment is checked against
        the fixed segment's own free words.
-     - Not built yet (pool segments and detours).
+     - Top-level test ``pool_room``, and the formal ``words_bmc`` task with
+       detours.
    * - 2
      - An input stages a 1522-byte frame for port 5 and then a 64-byte frame
        for port 6. The short frame is reserved at its last word while the
@@ -106,7 +107,8 @@ Findings on the first plan
      - A new ring size is taken only when the ring is empty and the banks it
        claims are free, otherwise PSLVERR. An idle queue moves to its return
        point and releases its segment.
-     - Not built yet (multicast ring, pool segments).
+     - Top-level test ``pool_idle`` for the idle queue. The ring part is not
+       built yet (multicast ring).
    * - 10
      - The formal build has 2 pool banks and the ring takes at least one, so a
        pool bank released while another writer reaches into the next bank
@@ -121,8 +123,8 @@ Findings on the first plan
      - high
      - A pool segment is F pool banks striped like a fixed segment, and
        staging holds 1024 words per port.
-     - Top-level test ``uniform90`` covers the staging size. The pool part is
-       not built yet.
+     - Top-level tests ``uniform90`` (no loss with the pool enabled),
+       ``hotspot4`` and ``hotspot8`` (pool on and off).
    * - 12
      - A ring of N/2 banks is nearly all taken by the read rotation, so ring
        writes starve at line-rate broadcast.
@@ -192,8 +194,7 @@ Each held for the plan as it then stood.
      - high
      - A pool segment is also granted when the frame does not fit in the free
        words of the place it would otherwise go, including the return point.
-     - Not built yet (pool segments). The rule is in the specification and
-       the case in the test plan.
+     - Top-level test ``pool_threshold``.
 
 Findings on the changed plan
 ----------------------------

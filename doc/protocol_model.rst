@@ -148,6 +148,9 @@ queue. Scheduled and best-effort traffic are never run together, because
 they share no bank and meet only at the egress frame boundary, and unicast
 and multicast best-effort traffic are run together only without the
 scheduled queue. Ring size changes, reset and staging are not modelled.
+The model keeps two detour records per queue, the design four. With two
+pool segments in the model a queue cannot hold more than two records at
+once, so the larger limit changes no state that the model can reach.
 
 Pipeline model
 --------------
