@@ -389,3 +389,88 @@ specification now states it once: a request is in the pipeline from the
 cycle after its acknowledgement to the cycle of its decision, two cycles
 after the acknowledgement, and the idle-queue return is held off for that
 whole time (counterexample C7, test ``pool_c7``).
+
+Findings on four detour records and the guard band trim
+-------------------------------------------------------
+
+The fourth review covered two changes to the specification. A best-effort
+queue now keeps up to four detour records instead of two, and the guard band
+lowers its wire counts at the last beat of a cut-through frame by the reserved
+bytes the frame did not send.
+
+The placement, release and egress rules held with four records in every case
+worked through: all four records in use and a frame larger than the fixed free
+words (dropped as be_full), a record retired in the cycle a new detour is
+decided, the fixed words released while the release position is in the oldest
+of four detours, the egress leaving the fixed segment at each leave point after
+a put-back or a too-long drop, and the idle-queue return. A queue can be idle
+with only one record left, because the last segment of every older detour is
+released, and its record retired, as the release position leaves it. A record
+takes 34 bits in the large build (leave vpos, segment, return count and a valid
+bit), 2,176 flops for the 16 best-effort queues. The egress compares its read
+position with four 17-bit leave points, which is short against the 15.625 ns
+cycle.
+
+The trim held for a frame truncated at its reservation (nothing to trim) or by
+a full cut-through FIFO, an errored frame already on the wire, a frame skipped
+or put back before its start (no start and no trim), a trim in a step cycle or
+after a step, and a trim while gating is disabled. On one egress stream the
+last beat of a frame always precedes the first beat of the next, so a trim
+and a start cannot meet, and a trim removes only bytes that do not reach the
+wire.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 35
+     - A queue has four detour records in use, and its oldest record is
+       retired in the cycle in which a new detour of the queue is decided and
+       takes that record. The Murphi message model allows at most two records
+       and has two pool segments, and the formal build has two pool segments,
+       each record holding at least one. No model or proof can therefore reach
+       a third record, the refusal with every record in use or the reuse of a
+       record in its retire cycle.
+     - medium
+     - The message model is also run with a record limit below its segment
+       count (one record with two segments), so that the refusal and the
+       reuse are explored at the smallest size. A directed pool test holds
+       four records, retires one in the cycle of a new detour and has the
+       egress follow every leave point.
+     - ``unit_reserve`` (every record in use before a refusal). The rest is
+       not fixed in this version.
+   * - 36
+     - The time input shows 10 s during reset and restarts from 0 when reset
+       ends in cycle c0. A 64-byte frame of a stream whose maximum is 1,522
+       bytes starts cut-through with L = 1,524 bytes, and the MAC takes its
+       last beat in cycle c0 + 64, the first cycle with a valid gate time. The
+       trim sets F to max(Tg(c0 + 63), F - 11,680 ns), and Tg(c0 + 63) is the
+       time input of cycle c0 - 1, which the specification says is not seen.
+       F stands 10 s ahead of the gate time, so once a list with a
+       best-effort close is active no query fits while ``be_never_fits`` stays
+       0, and the port's best effort is held for 10 s (for good when the time
+       input held a time of day).
+     - high
+     - A trim in a cycle whose previous cycle had no valid gate time leaves F
+       as it is, as the step rule already does. F is still 0 then, because no
+       start has been counted.
+     - Not fixed in this version.
+   * - 37
+     - A port sends back-to-back frames for 60 s with gating disabled while
+       the time input runs 200 ppm slow, inside the range that Frames on the
+       wire covers. Every start adds W(L) to F, the gate time advances 0.9998
+       W(L) over the same frame and the wire is never idle, so R stays bounded
+       but F ends 12 ms ahead of the wire (6.2 s at an advance of 14.0 ns a
+       cycle). When ENABLE is then set under a list that closes best effort
+       every 100 us, no best-effort frame fits for about 12 ms and the port's
+       best-effort queue fills and drops frames.
+     - medium
+     - In every cycle with a valid gate time, F is limited to Tg(y) + R(y + 1)
+       + 17 ns, so a slow time input cannot carry F ahead of the line-rate
+       count. At the nominal rate the limit is not reached.
+     - Not fixed in this version.
