@@ -459,8 +459,11 @@ wire.
      - high
      - A trim in a cycle whose previous cycle had no valid gate time leaves F
        as it is, as the step rule already does. F is still 0 then, because no
-       start has been counted.
-     - Not fixed in this version.
+       start has been counted. The specification now states this. The guard
+       band keeps F as a busy time after the previous gate time, which is 0
+       from reset until the first valid gate time, so its RTL already behaved
+       this way.
+     - No test drives a trim in the first cycle with a valid gate time.
    * - 37
      - A port sends back-to-back frames for 60 s with gating disabled while
        the time input runs 200 ppm slow, inside the range that Frames on the

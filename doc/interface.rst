@@ -669,9 +669,10 @@ The egress starts a cut-through frame with L set to its reserved length in
 bytes, 4 x (rsv_words - 1), because its final length is not known yet. When
 the last beat of a frame is taken and the frame is shorter than the L it
 started with, the egress sets ``tx_start_i.trim`` for that cycle with
-``tx_start_i.trim_bytes`` = D, the bytes it did not send. In that cycle y, F is
-first lowered to max(Tg(y - 1), F - 8 x D ns) and R(y) to max(0, R(y) - 8 x D
-ns), and the rules above then apply. A trim never comes in the cycle of a
+``tx_start_i.trim_bytes`` = D, the bytes it did not send. In that cycle y, R(y)
+is first lowered to max(0, R(y) - 8 x D ns), and F to max(Tg(y - 1), F - 8 x D
+ns) when cycles y - 1 and y both have a valid gate time (F stays as it is
+otherwise), and the rules above then apply. A trim never comes in the cycle of a
 start, so both counts follow the frames actually on the wire and stay bounded
 while the MAC sends at line rate.
 
