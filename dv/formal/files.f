@@ -5,6 +5,7 @@ rtl/mtm_reserve_arb.sv
 rtl/mtm_reserve_sched.sv
 rtl/mtm_reserve_be.sv
 rtl/mtm_reserve.sv
+rtl/mtm_pool.sv
 rtl/mtm_bankarray.sv
 mtm_formal_ingress.sv
 mtm_formal_core.sv

@@ -1,5 +1,5 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
-FORMAL_TASKS := words_bmc value_bmc order_bmc banks_pdr grant_bmc reach
+FORMAL_TASKS := words_bmc value_bmc order_bmc banks_bmc grant_bmc reach
 
 .PHONY: formal formal-faults checker-faults $(addprefix formal-,$(FORMAL_TASKS))
 

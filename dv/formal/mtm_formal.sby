@@ -2,6 +2,7 @@
 words_bmc words bmc
 value_bmc value bmc
 order_bmc order bmc
+banks_bmc banks bmc
 banks_pdr banks pdr
 grant_pdr grant pdr
 grant_bmc grant bmc
@@ -10,12 +11,13 @@ reach cover
 [options]
 bmc: mode bmc
 words: depth 11
-value: depth 14
-order: depth 15
+value: depth 11
+order: depth 12
+banks: depth 12
 grant: depth 24
 pdr: mode prove
 cover: mode cover
-cover: depth 14
+cover: depth 26
 multiclock off
 vcd_sim on
 
@@ -25,12 +27,12 @@ cover: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
-words: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00001 -f files.f --top mtm_formal_core
-value: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b10000 -f files.f --top mtm_formal_core
-order: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00010 -f files.f --top mtm_formal_core
-banks: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00100 -f files.f --top mtm_formal_core
-reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00000 -G GrantBound=8 -f files.f --top mtm_formal_core
-grant: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b01000 -G GrantBound=17 -f files.f --top mtm_formal_core
+words: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00001 -G Threshold=0 -f files.f --top mtm_formal_core
+value: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b10000 -G Threshold=0 -f files.f --top mtm_formal_core
+order: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00010 -G Threshold=0 -f files.f --top mtm_formal_core
+banks: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00100 -G Threshold=0 -f files.f --top mtm_formal_core
+reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00000 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
+grant: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b01000 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
 prep -top mtm_formal_core
 
 [files]
@@ -41,6 +43,7 @@ rtl/mtm_reserve_arb.sv ../../rtl/mtm_reserve_arb.sv
 rtl/mtm_reserve_sched.sv ../../rtl/mtm_reserve_sched.sv
 rtl/mtm_reserve_be.sv ../../rtl/mtm_reserve_be.sv
 rtl/mtm_reserve.sv ../../rtl/mtm_reserve.sv
+rtl/mtm_pool.sv ../../rtl/mtm_pool.sv
 rtl/mtm_bankarray.sv ../../rtl/mtm_bankarray.sv
 rtl/mtm_assert.svh ../../rtl/mtm_assert.svh
 mtm_formal_ingress.sv

@@ -6,7 +6,9 @@ module mtm_formal_core
     parameter int unsigned GrantBound = 24,
     // longest run of reads on one bank, 0 for no limit
     parameter int unsigned ReadRun = 0,
-    parameter int unsigned SeqW = 3
+    parameter int unsigned SeqW = 3,
+    // pool threshold, with the pool enabled
+    parameter int unsigned Threshold = ThresholdReset
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -57,6 +59,13 @@ module mtm_formal_core
     index_t used;
   } frame_t;
 
+  // where a best-effort position lies: fixed count in the fixed segment, offset in a pool segment
+  typedef struct packed {
+    logic       pool;
+    seg_t       seg;
+    fix_count_t offset;
+  } place_t;
+
   // the harness alone starts from a known first cycle, to hold reset there
   /* verilator lint_off PROCASSINIT */
   logic past_valid_q = 1'b0;
@@ -85,6 +94,27 @@ module mtm_formal_core
         (int'(bank) < int'(fixed_bank(owner, '0)) + FixedBanks);
   endfunction
 
+  function automatic logic pool_bank(bank_t bank);
+    return int'(bank) >= NumFixedBanks;
+  endfunction
+
+  function automatic seg_t seg_of_bank(bank_t bank);
+    return seg_t'((int'(bank) - NumFixedBanks) >> FixedShift);
+  endfunction
+
+  function automatic bank_cmd_t place_cmd(queue_t owner, place_t at);
+    bank_cmd_t cmd;
+    cmd.en = 1'b1;
+    if (at.pool) begin
+      cmd.bank = bank_t'(NumFixedBanks + (int'(at.seg) << FixedShift) +
+                         (int'(at.offset) & (FixedBanks - 1)));
+    end else begin
+      cmd.bank = bank_t'((int'(owner) << FixedShift) + (int'(at.offset) & (FixedBanks - 1)));
+    end
+    cmd.row = row_t'(int'(at.offset) >> FixedShift);
+    return cmd;
+  endfunction
+
   // design under proof
   sched_rsv_req_t [ NumPorts-1:0]      sched_rsv_req;
   sched_rsv_rsp_t [ NumPorts-1:0]      sched_rsv_rsp;
@@ -105,6 +135,30 @@ module mtm_formal_core
   vpos_t          [NumQueues-1:0]      release_vpos;
   bank_cmd_t      [ NumPorts-1:0]      rd_cmd_q;
   word_t          [ NumPorts-1:0]      rd_data;
+
+  // pool and detours
+  pool_cfg_t                                      pool_cfg;
+  be_read_evt_t   [   NumPorts-1:0]               be_read_evt;
+  logic           [   NumPorts-1:0]               be_idle;
+  detour_t        [   NumPorts-1:0][MaxDetours-1:0] be_detour;
+  logic           [   NumPorts-1:0]               be_idle_return;
+  logic                                           pool_free_valid;
+  seg_t                                           pool_free_seg;
+  seg_count_t     [   NumPorts-1:0]               pool_held;
+  logic                                           pool_grant;
+  port_t                                          pool_grant_port;
+  logic                                           pool_link_set;
+  seg_t                                           pool_link_seg;
+  link_t                                          pool_link_value;
+  logic           [   NumPorts-1:0]               pool_idle_free;
+  seg_t           [   NumPorts-1:0]               pool_idle_seg;
+  link_t          [NumPoolSegs-1:0]               pool_link;
+  // the pool count is not checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  pool_status_t                                   pool_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pool_cfg = '{enable: 1'b1, threshold: threshold_t'(Threshold)};
 
   // ingress view
   logic           [ NumPorts-1:0]      wr_real;
@@ -161,21 +215,54 @@ module mtm_formal_core
   end
 
   mtm_reserve u_reserve (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .sched_rsv_req_i(sched_rsv_req),
-      .sched_rsv_rsp_o(sched_rsv_rsp),
-      .be_rsv_req_i   (be_rsv_req),
-      .be_rsv_ack_o   (be_rsv_ack),
-      .be_rsv_rsp_o   (be_rsv_rsp),
-      .wr_req_i       (wr_req),
-      .wr_gnt_o       (wr_gnt),
-      .wr_cmd_o       (wr_cmd),
-      .rd_busy_i      (rd_busy),
-      .frontier_o     (frontier),
-      .rsv_ptr_o      (rsv_ptr),
-      .head_status_o  (head_status),
-      .release_i      (release_vpos)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sched_rsv_req_i  (sched_rsv_req),
+      .sched_rsv_rsp_o  (sched_rsv_rsp),
+      .be_rsv_req_i     (be_rsv_req),
+      .be_rsv_ack_o     (be_rsv_ack),
+      .be_rsv_rsp_o     (be_rsv_rsp),
+      .wr_req_i         (wr_req),
+      .wr_gnt_o         (wr_gnt),
+      .wr_cmd_o         (wr_cmd),
+      .rd_busy_i        (rd_busy),
+      .frontier_o       (frontier),
+      .rsv_ptr_o        (rsv_ptr),
+      .head_status_o    (head_status),
+      .release_i        (release_vpos),
+      .pool_cfg_i       (pool_cfg),
+      .be_read_evt_i    (be_read_evt),
+      .be_idle_i        (be_idle),
+      .be_detour_o      (be_detour),
+      .be_idle_return_o (be_idle_return),
+      .pool_free_valid_i(pool_free_valid),
+      .pool_free_seg_i  (pool_free_seg),
+      .pool_held_i      (pool_held),
+      .pool_grant_o     (pool_grant),
+      .pool_grant_port_o(pool_grant_port),
+      .pool_link_set_o  (pool_link_set),
+      .pool_link_seg_o  (pool_link_seg),
+      .pool_link_o      (pool_link_value),
+      .pool_idle_free_o (pool_idle_free),
+      .pool_idle_seg_o  (pool_idle_seg)
+  );
+
+  mtm_pool u_pool (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .free_valid_o(pool_free_valid),
+      .free_seg_o  (pool_free_seg),
+      .grant_i     (pool_grant),
+      .grant_port_i(pool_grant_port),
+      .link_set_i  (pool_link_set),
+      .link_seg_i  (pool_link_seg),
+      .link_i      (pool_link_value),
+      .read_evt_i  (be_read_evt),
+      .idle_free_i (pool_idle_free),
+      .idle_seg_i  (pool_idle_seg),
+      .link_o      (pool_link),
+      .held_o      (pool_held),
+      .status_o    (pool_status)
   );
 
   mtm_bankarray u_bankarray (
@@ -217,6 +304,21 @@ module mtm_formal_core
   index_t    [  NumQueues-1:0]                offset_q;
   logic      [  NumQueues-1:0]                finish;
 
+  // best-effort read and release places, indexed by port
+  place_t    [   NumPorts-1:0]                read_at_d;
+  place_t    [   NumPorts-1:0]                read_at_q;
+  place_t    [   NumPorts-1:0]                release_at_d;
+  place_t    [   NumPorts-1:0]                release_at_q;
+  fix_count_t[   NumPorts-1:0]                return_d;
+  fix_count_t[   NumPorts-1:0]                return_q;
+  logic      [   NumPorts-1:0]                moving;
+  logic      [   NumPorts-1:0]                follow_next;
+  logic      [   NumPorts-1:0]                follow_return;
+  logic      [   NumPorts-1:0]                leave;
+  logic      [   NumPorts-1:0]                seg_free;
+  logic      [   NumPorts-1:0]                retire;
+  be_read_evt_t [NumPorts-1:0]                read_evt_q;
+
   // reads decided this cycle, one per egress port
   logic      [   NumPorts-1:0]                read;
   queue_t    [   NumPorts-1:0]                read_queue;
@@ -232,6 +334,16 @@ module mtm_formal_core
     assign release_vpos[q] = base_q[q];
   end
 
+  // release report of the best-effort queues, registered with the release position
+  for (genvar d = 0; d < NumPorts; d++) begin : g_read_evt
+    assign be_read_evt[d].seg_free = read_evt_q[d].seg_free;
+    assign be_read_evt[d].seg = read_evt_q[d].seg;
+    assign be_read_evt[d].retire = read_evt_q[d].retire;
+    assign be_read_evt[d].fixed_release = release_at_q[d].pool ? return_q[d] :
+        release_at_q[d].offset;
+    assign be_idle[d] = !in_frame_q[queue_of(ClassBestEffort, port_t'(d))];
+  end
+
   always_comb begin
     read_ptr_d = read_ptr_q;
     base_d = base_q;
@@ -239,6 +351,8 @@ module mtm_formal_core
     frame_ctx_d = frame_ctx_q;
     frame_seq_d = frame_seq_q;
     offset_d = offset_q;
+    read_at_d = read_at_q;
+    return_d = return_q;
 
     frame_words_d = frame_words_q;
     frame_closed_d = frame_closed_q;
@@ -254,6 +368,39 @@ module mtm_formal_core
       end
     end
 
+    // A best-effort reader at the end of a pool segment follows its continuation, and one at the
+    // leave point of a detour record goes to word 0 of its segment. Either move takes a cycle
+    // without a read of that queue.
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      link_t link;
+      link = pool_link[read_at_q[d].seg];
+      moving[d] = 1'b0;
+      follow_next[d] = 1'b0;
+      follow_return[d] = 1'b0;
+      leave[d] = 1'b0;
+      if (read_at_q[d].pool && (read_at_q[d].offset == fix_count_t'(SegWords))) begin
+        moving[d] = 1'b1;
+        follow_next[d] = link.set && !link.ret;
+        follow_return[d] = link.set && link.ret;
+        if (follow_next[d]) begin
+          read_at_d[d] = '{pool: 1'b1, seg: link.next, offset: '0};
+        end
+        if (follow_return[d]) begin
+          read_at_d[d] = '{pool: 1'b0, seg: '0, offset: return_q[d]};
+        end
+      end else if (!read_at_q[d].pool) begin
+        for (int unsigned r = 0; r < MaxDetours; r++) begin
+          if (be_detour[d][r].valid &&
+              (be_detour[d][r].leave == read_ptr_q[queue_of(ClassBestEffort, port_t'(d))])) begin
+            moving[d] = 1'b1;
+            leave[d] = 1'b1;
+            read_at_d[d] = '{pool: 1'b1, seg: be_detour[d][r].first, offset: '0};
+            return_d[d] = be_detour[d][r].ret_count;
+          end
+        end
+      end
+    end
+
     for (int unsigned p = 0; p < NumPorts; p++) begin
       frame_t entry;
       index_t limit;
@@ -261,10 +408,15 @@ module mtm_formal_core
       limit = frame_closed_q[read_queue[p]] ? frame_used_q[read_queue[p]] :
           frame_words_q[read_queue[p]] - index_t'(1);
       read[p] = read_go_i[p] && vpos_ahead(frontier[read_queue[p]], read_ptr_q[read_queue[p]]) &&
-          (!in_frame_q[read_queue[p]] || (offset_q[read_queue[p]] <= limit));
+          (!in_frame_q[read_queue[p]] || (offset_q[read_queue[p]] <= limit)) &&
+          !((read_cls_i[p] == ClassBestEffort) && moving[p]);
+      if (read_cls_i[p] == ClassBestEffort) begin
+        read_place[p] = place_cmd(read_queue[p], read_at_q[p]);
+      end else begin
+        read_place[p].bank = fixed_bank(read_queue[p], read_ptr_q[read_queue[p]]);
+        read_place[p].row  = fixed_row(read_ptr_q[read_queue[p]]);
+      end
       read_place[p].en = read[p];
-      read_place[p].bank = fixed_bank(read_queue[p], read_ptr_q[read_queue[p]]);
-      read_place[p].row = fixed_row(read_ptr_q[read_queue[p]]);
       read_cell[p] = cell_q[read_place[p].bank][read_place[p].row];
       read_header[p] = !in_frame_q[read_queue[p]];
       if (read_header[p]) begin
@@ -284,6 +436,9 @@ module mtm_formal_core
       if (read[p]) begin
         read_ptr_d[read_queue[p]] = read_ptr_q[read_queue[p]] + vpos_t'(1);
         offset_d[read_queue[p]]   = expect_index[p] + index_t'(1);
+        if (read_cls_i[p] == ClassBestEffort) begin
+          read_at_d[p].offset = read_at_q[p].offset + fix_count_t'(1);
+        end
         if (read_header[p]) begin
           in_frame_d[read_queue[p]] = 1'b1;
           frame_ctx_d[read_queue[p]] = expect_ctx[p];
@@ -295,6 +450,23 @@ module mtm_formal_core
       end
     end
 
+    // an idle queue returns to its fixed segment at the return count
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      if (be_idle_return[d]) begin
+        read_at_d[d] = '{pool: 1'b0, seg: '0, offset: return_q[d]};
+      end
+    end
+
+    // The release position is the header of the frame being read, or the read position between
+    // frames. Leaving a pool segment releases it, except at an idle-queue return.
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      release_at_d[d] = in_frame_d[queue_of(ClassBestEffort, port_t'(d))] ? release_at_q[d] :
+          read_at_d[d];
+      seg_free[d] = release_at_q[d].pool && !be_idle_return[d] &&
+          !(release_at_d[d].pool && (release_at_d[d].seg == release_at_q[d].seg));
+      retire[d] = seg_free[d] && !release_at_d[d].pool;
+    end
+
     // a rewrite closes the frame being read
     for (int unsigned q = 0; q < NumQueues; q++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -304,6 +476,25 @@ module mtm_formal_core
           frame_closed_d[q] = 1'b1;
           frame_used_d[q]   = index_t'(close_used[p]);
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_at_q <= '0;
+      release_at_q <= '0;
+      return_q <= '0;
+      read_evt_q <= '0;
+    end else begin
+      read_at_q <= read_at_d;
+      release_at_q <= release_at_d;
+      return_q <= return_d;
+      for (int unsigned d = 0; d < NumPorts; d++) begin
+        read_evt_q[d].seg_free <= seg_free[d];
+        read_evt_q[d].seg <= release_at_q[d].seg;
+        read_evt_q[d].retire <= retire[d];
+        read_evt_q[d].fixed_release <= '0;
       end
     end
   end
@@ -551,6 +742,56 @@ module mtm_formal_core
     end
   end
 
+  // pool segment holders, set by a grant and cleared by a release or an idle-queue return
+  logic       [NumPoolSegs-1:0] seg_held_q;
+  port_t      [NumPoolSegs-1:0] seg_owner_q;
+  logic       [NumPoolSegs-1:0] seg_used_q;
+  logic       [NumPoolSegs-1:0] seg_empty;
+  seg_count_t [   NumPorts-1:0] held_count;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+      seg_empty[s] = 1'b1;
+      for (int unsigned b = 0; b < FixedBanks; b++) begin
+        for (int unsigned r = 0; r < BankWords; r++) begin
+          if (cell_q[NumFixedBanks+(s<<FixedShift)+b][r].unread) begin
+            seg_empty[s] = 1'b0;
+          end
+        end
+      end
+    end
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      held_count[d] = '0;
+      for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+        if (seg_held_q[s] && (seg_owner_q[s] == port_t'(d))) begin
+          held_count[d] = held_count[d] + seg_count_t'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_held_q  <= '0;
+      seg_owner_q <= '0;
+      seg_used_q  <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumPorts; d++) begin
+        if (be_read_evt[d].seg_free) begin
+          seg_held_q[be_read_evt[d].seg] <= 1'b0;
+        end
+        if (pool_idle_free[d]) begin
+          seg_held_q[pool_idle_seg[d]] <= 1'b0;
+        end
+      end
+      if (pool_grant) begin
+        seg_held_q[pool_free_seg]  <= 1'b1;
+        seg_owner_q[pool_free_seg] <= pool_grant_port;
+        seg_used_q[pool_free_seg]  <= 1'b1;
+      end
+    end
+  end
+
   // cycles a write request has waited
   logic [NumPorts-1:0][WaitW-1:0] wait_q;
 
@@ -597,6 +838,12 @@ module mtm_formal_core
         if (read[p]) begin
           ReadWrittenWord : assert (read_ok[p]);
         end
+        if (be_idle_return[p]) begin
+          IdleReturnWhenIdle :
+          assert (be_idle[p] && read_at_q[p].pool &&
+                  release_vpos[queue_of(ClassBestEffort, port_t'(p))] ==
+                  rsv_ptr[queue_of(ClassBestEffort, port_t'(p))]);
+        end
       end
 
       if (checking && Check[4]) begin
@@ -618,9 +865,29 @@ module mtm_formal_core
 
       // bank use
       if (checking && Check[2]) begin
-        if (wr_cmd[p].en) begin
+        if (wr_cmd[p].en && !pool_bank(wr_cmd[p].bank)) begin
           WriteOwnBank :
           assert (bank_of_queue(wr_cmd[p].bank, queue_of(wr_req[p].cls, wr_dest[p])));
+        end
+        if (wr_cmd[p].en && pool_bank(wr_cmd[p].bank)) begin
+          WriteOwnSegment :
+          assert (wr_req[p].cls == ClassBestEffort && seg_held_q[seg_of_bank(wr_cmd[p].bank)] &&
+                  seg_owner_q[seg_of_bank(wr_cmd[p].bank)] == wr_dest[p]);
+        end
+        if (read[p] && pool_bank(read_place[p].bank)) begin
+          ReadOwnSegment :
+          assert (read_cls_i[p] == ClassBestEffort && seg_held_q[seg_of_bank(read_place[p].bank)] &&
+                  seg_owner_q[seg_of_bank(read_place[p].bank)] == port_t'(p));
+        end
+        if (be_read_evt[p].seg_free) begin
+          SegFreedEmpty :
+          assert (seg_held_q[be_read_evt[p].seg] && seg_owner_q[be_read_evt[p].seg] == port_t'(p) &&
+                  seg_empty[be_read_evt[p].seg]);
+        end
+        if (pool_idle_free[p]) begin
+          IdleSegFreedEmpty :
+          assert (seg_held_q[pool_idle_seg[p]] && seg_owner_q[pool_idle_seg[p]] == port_t'(p) &&
+                  seg_empty[pool_idle_seg[p]]);
         end
       end
 
@@ -649,12 +916,32 @@ module mtm_formal_core
   end
 
   always_ff @(posedge clk_i) begin
+    if (checking && Check[2] && pool_grant) begin
+      GrantFreeSegment : assert (pool_free_valid && !seg_held_q[pool_free_seg]);
+      for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+        if (seg_t'(s) < pool_free_seg) begin
+          GrantLowestSegment : assert (seg_held_q[s]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (checking && Check[4] && track_pipe_q[2]) begin
       TrackedValue : assert (rd_data[track_pipe_port_q[2]] == track_pipe_data_q[2]);
     end
   end
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_check_queue
+    // a best-effort queue has a segment of room for each pool segment it holds
+    int room_limit;
+
+    if (q < NumPorts) begin : g_best_effort
+      assign room_limit = SegWords * (1 + int'(held_count[q]));
+    end else begin : g_scheduled
+      assign room_limit = SegWords;
+    end
+
     always_ff @(posedge clk_i) begin
       if (checking && Check[4]) begin
         if (finish[q] && track_valid_q && frame_ctx_q[q] == track_ctx_q &&
@@ -663,7 +950,7 @@ module mtm_formal_core
         end
       end
       if (checking && Check[0]) begin
-        RoomBound : assert (vpos_t'(rsv_ptr[q] - base_q[q]) <= vpos_t'(SegWords));
+        RoomBound : assert (int'(vpos_t'(rsv_ptr[q] - base_q[q])) <= room_limit);
         FrontierBehindRsvPtr :
         assert (vpos_t'(frontier[q] - base_q[q]) <= vpos_t'(rsv_ptr[q] - base_q[q]));
         ReadBehindFrontier :
@@ -678,6 +965,12 @@ module mtm_formal_core
       TrackedReadBack : cover (track_pipe_q[2] && track_ctx_q >= ctx_t'(NumPorts));
       SecondRead : cover (second_read_q && first_read_q);
       LongWait : cover (wait_q[0] == WaitW'(GrantBound - 1));
+      PoolWordRead : cover (read[0] && pool_bank(read_place[0].bank));
+      NextSegmentFollowed : cover (follow_next != '0);
+      ReturnFollowed : cover (follow_return != '0);
+      SegmentReleased : cover (be_read_evt[0].seg_free);
+      IdleReturn : cover (be_idle_return != '0);
+      SegmentReused : cover (pool_grant && seg_used_q[pool_free_seg]);
     end
   end
 
