@@ -1,5 +1,5 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
-FORMAL_TASKS := words_bmc value_bmc order_bmc banks_bmc grant_bmc reach
+FORMAL_TASKS := words_bmc value_bmc order_bmc banks_pdr segs_bmc grant_bmc reach
 
 .PHONY: formal formal-faults checker-faults $(addprefix formal-,$(FORMAL_TASKS))
 
@@ -18,8 +18,9 @@ formal-faults:
 	TMPDIR=/tmp python3 dv/formal/run_faults.py $(FORMAL_DIR)
 
 # each one-line fault of dv/formal/checker_faults.txt must fire its checker assertion in a
-# top-level test, outside CI (CHECKER_COMMIT takes the RTL and testbench from a commit)
+# top-level test, outside CI (CHECKER_COMMIT takes the RTL and testbench from a commit,
+# CHECKER_FAULTS names the rows to run, CHECKER_JOBS sets the compile jobs)
 checker-faults:
 	@mkdir -p $(FORMAL_DIR)
-	python3 dv/formal/run_faults.py --checker $(FORMAL_DIR)/checker \
-	  $(if $(CHECKER_COMMIT),--commit $(CHECKER_COMMIT))
+	python3 dv/formal/run_faults.py --checker --jobs $(or $(CHECKER_JOBS),2) \
+	  $(if $(CHECKER_COMMIT),--commit $(CHECKER_COMMIT)) $(FORMAL_DIR)/checker $(CHECKER_FAULTS)

@@ -2,18 +2,17 @@
 words_bmc words bmc
 value_bmc value bmc
 order_bmc order bmc
-banks_bmc banks bmc
 banks_pdr banks pdr
-grant_pdr grant pdr
+segs_bmc segs bmc
 grant_bmc grant bmc
 reach cover
 
 [options]
 bmc: mode bmc
 words: depth 11
-value: depth 11
+value: depth 12
 order: depth 12
-banks: depth 12
+segs: depth 16
 grant: depth 24
 pdr: mode prove
 cover: mode cover
@@ -27,12 +26,13 @@ cover: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
-words: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00001 -G Threshold=0 -f files.f --top mtm_formal_core
-value: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b10000 -G Threshold=0 -f files.f --top mtm_formal_core
-order: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00010 -G Threshold=0 -f files.f --top mtm_formal_core
-banks: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00100 -G Threshold=0 -f files.f --top mtm_formal_core
-reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b00000 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
-grant: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=5'b01000 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
+words: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b000001 -G Threshold=0 -f files.f --top mtm_formal_core
+value: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b010000 -G Threshold=0 -f files.f --top mtm_formal_core
+order: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b000010 -G Threshold=0 -f files.f --top mtm_formal_core
+banks: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b000100 -G Threshold=0 -f files.f --top mtm_formal_core
+segs: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b100000 -G Threshold=0 -f files.f --top mtm_formal_core
+reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b000000 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
+grant: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b001000 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
 prep -top mtm_formal_core
 
 [files]

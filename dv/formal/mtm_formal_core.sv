@@ -1,8 +1,8 @@
 module mtm_formal_core
   import mtm_pkg::*;
 #(
-    // property groups: 0 words, 1 order, 2 banks, 3 grant bound, 4 tracked value
-    parameter logic [4:0] Check = 5'b11111,
+    // property groups: 0 words, 1 order, 2 banks, 3 grant bound, 4 tracked value, 5 segments
+    parameter logic [5:0] Check = 6'b111111,
     parameter int unsigned GrantBound = 24,
     // longest run of reads on one bank, 0 for no limit
     parameter int unsigned ReadRun = 0,
@@ -869,6 +869,10 @@ module mtm_formal_core
           WriteOwnBank :
           assert (bank_of_queue(wr_cmd[p].bank, queue_of(wr_req[p].cls, wr_dest[p])));
         end
+      end
+
+      // pool segment holders
+      if (checking && Check[5]) begin
         if (wr_cmd[p].en && pool_bank(wr_cmd[p].bank)) begin
           WriteOwnSegment :
           assert (wr_req[p].cls == ClassBestEffort && seg_held_q[seg_of_bank(wr_cmd[p].bank)] &&
@@ -959,6 +963,22 @@ module mtm_formal_core
     end
   end
 
+  // A segment is released while a write of its queue lands in the segment that continues it.
+  logic release_beside_write;
+
+  always_comb begin
+    link_t link;
+    link = pool_link[be_read_evt[0].seg];
+    release_beside_write = 1'b0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (be_read_evt[0].seg_free && link.set && !link.ret && wr_gnt[p] &&
+          (wr_req[p].cls == ClassBestEffort) && (wr_dest[p] == '0) && pool_bank(wr_cmd[p].bank) &&
+          (seg_of_bank(wr_cmd[p].bank) == link.next)) begin
+        release_beside_write = 1'b1;
+      end
+    end
+  end
+
   // reachability
   always_ff @(posedge clk_i) begin
     if (checking) begin
@@ -966,11 +986,13 @@ module mtm_formal_core
       SecondRead : cover (second_read_q && first_read_q);
       LongWait : cover (wait_q[0] == WaitW'(GrantBound - 1));
       PoolWordRead : cover (read[0] && pool_bank(read_place[0].bank));
+      DetourEntered : cover (leave != '0);
       NextSegmentFollowed : cover (follow_next != '0);
       ReturnFollowed : cover (follow_return != '0);
       SegmentReleased : cover (be_read_evt[0].seg_free);
       IdleReturn : cover (be_idle_return != '0);
       SegmentReused : cover (pool_grant && seg_used_q[pool_free_seg]);
+      ReleaseBesideWrite : cover (release_beside_write);
     end
   end
 
