@@ -2,9 +2,11 @@
 """Apply each one-line fault to a copy of the RTL and expect its proof or checker assertion to fail."""
 import argparse
 import filecmp
+import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -18,6 +20,9 @@ import run_tests  # noqa: E402
 
 TOP_FILES = run_tests.TOP_FILES
 SIM_TIMEOUT = 900
+# a proof still running after this is not a catch
+PROOF_TIMEOUT = 1800
+FAILED_LINE = re.compile(r"failed assertion \S*?\.\\?(\S+) at \S+ step (\d+)")
 # testbench clock period in simulation time units
 CLOCK_PERIOD = 16
 
@@ -53,12 +58,22 @@ def run_proofs(out, only):
             return 1
         log = out / f"fault_{name}.log"
         with open(log, "w") as handle:
-            result = subprocess.run(["sby", "-f", "-d", str(work / "run"), "mtm_formal.sby", task],
-                                    cwd=work / "dv" / "formal", stdout=handle,
-                                    stderr=subprocess.STDOUT)
-        failed = "DONE (FAIL" in log.read_text()
+            # sby runs in its own process group, so a time-out also ends its solvers
+            process = subprocess.Popen(["sby", "-f", "-d", str(work / "run"), "mtm_formal.sby",
+                                        task], cwd=work / "dv" / "formal", stdout=handle,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                rc = process.wait(timeout=PROOF_TIMEOUT)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGTERM)
+                process.wait()
+                rc = "time-out"
+        text = log.read_text()
+        failed = "DONE (FAIL" in text
         caught += failed
-        print(f"{name}: {task} {'fails as expected' if failed else 'NOT CAUGHT'} (rc {result.returncode})")
+        where = FAILED_LINE.findall(text)
+        detail = ", ".join(f"{prop} at step {step}" for prop, step in where) or "no failed assertion"
+        print(f"{name}: {task} {'fails as expected' if failed else 'NOT CAUGHT'} ({detail}, rc {rc})")
     return 0 if caught == len(rows) else 1
 
 
@@ -78,7 +93,7 @@ def verilator_args(build):
     return args + ["-f", TOP_FILES[build], "-f", "dv/tb/files.f", "--top-module", "tb_top"]
 
 
-def verilate(work, build, log, reuse=None):
+def verilate(work, build, log, jobs, reuse=None):
     """Verilate and compile in work/obj_<build>; reuse the objects of files equal to reuse's."""
     obj = work / f"obj_{build}"
     if reuse is not None:
@@ -99,7 +114,7 @@ def verilate(work, build, log, reuse=None):
                     shutil.copystat(old, path)
         handle.flush()
         # compile time, not run time, dominates these short runs, so nothing is optimized
-        result = subprocess.run(["make", "-C", obj.name, "-f", "Vtb_top.mk", "-j", "2",
+        result = subprocess.run(["make", "-C", obj.name, "-f", "Vtb_top.mk", "-j", str(jobs),
                                  "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"],
                                 cwd=work, stdout=handle, stderr=subprocess.STDOUT)
     return obj / "sim" if result.returncode == 0 else None
@@ -159,7 +174,7 @@ def copy_source(source, work):
         shutil.copytree(source / "dv" / part, work / "dv" / part)
 
 
-def run_checker(out, only, commit):
+def run_checker(out, only, commit, jobs):
     out.mkdir(parents=True, exist_ok=True)
     source = ROOT
     if commit:
@@ -182,7 +197,7 @@ def run_checker(out, only, commit):
     builds = {}
     ok = True
     for build in sorted({tests[row[2]][0] for row in rows}):
-        binary = verilate(base, build, out / f"checker_base_{build}.build.log")
+        binary = verilate(base, build, out / f"checker_base_{build}.build.log", jobs)
         if binary is None:
             print(f"base {build}: build failed, see {out / f'checker_base_{build}.build.log'}")
             return 1
@@ -205,7 +220,8 @@ def run_checker(out, only, commit):
             print(f"{name}: line not found once in {path}")
             ok = False
             continue
-        binary = verilate(work, build, out / f"checker_{name}.build.log", reuse=builds[build])
+        binary = verilate(work, build, out / f"checker_{name}.build.log", jobs,
+                          reuse=builds[build])
         if binary is None:
             print(f"{name}: build failed, see {out / f'checker_{name}.build.log'}")
             ok = False
@@ -227,10 +243,11 @@ def main():
     parser.add_argument("--checker", action="store_true",
                         help="top-level tests against the checker faults")
     parser.add_argument("--commit", help="take rtl/ and dv/ from this commit instead of the tree")
+    parser.add_argument("--jobs", type=int, default=2, help="compile jobs of a checker build")
     opts = parser.parse_args()
     out = opts.out.resolve()
     if opts.checker:
-        return run_checker(out, opts.names, opts.commit)
+        return run_checker(out, opts.names, opts.commit, opts.jobs)
     return run_proofs(out, opts.names)
 
 
