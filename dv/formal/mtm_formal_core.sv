@@ -920,8 +920,10 @@ module mtm_formal_core
   end
 
   always_ff @(posedge clk_i) begin
-    if (checking && Check[2] && pool_grant) begin
+    if (checking && Check[5] && pool_grant) begin
       GrantFreeSegment : assert (pool_free_valid && !seg_held_q[pool_free_seg]);
+    end
+    if (checking && Check[2] && pool_grant) begin
       for (int unsigned s = 0; s < NumPoolSegs; s++) begin
         if (seg_t'(s) < pool_free_seg) begin
           GrantLowestSegment : assert (seg_held_q[s]);
