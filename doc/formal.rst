@@ -15,9 +15,8 @@ The pool is enabled in every task, with the threshold fixed by the harness
 parameter ``Threshold``. It is 0 in every task, so a best-effort frame that
 finds its queue holding any word detours whenever a segment is free and the
 queue has fewer than two detour records, and the placement reaches the pool
-within a few cycles of reset. A threshold that is free in every cycle leaves
-a symbolic product in the reserve and made the bounded proofs about ten times
-slower, so it is not used.
+within a few cycles of reset. A threshold that changes during a proof is not
+modelled.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +25,7 @@ slower, so it is not used.
      - Status
    * - Ring off, 2 pool segments of one bank
      - run, every task below
-   * - One pool bank per segment with the multicast ring on
+   * - Multicast ring of one bank, 1 pool segment of one bank
      - not run, because this version has no multicast ring
 
 Ingress model
@@ -102,48 +101,59 @@ return.
 Properties
 ----------
 
-Bounded tasks run smtbmc with bitwuzla to the depth given, counted in clock
-cycles from reset. Each property is an immediate assertion over registered
-history, so that Yosys reads it.
+Each property is an immediate assertion over registered history, so that
+Yosys reads it. Bounded tasks run smtbmc with bitwuzla to the depth given,
+which counts clock cycles from the reset cycle. ``banks_pdr`` runs abc pdr and
+holds in every reachable state.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
+     - Engine
      - Depth
      - Properties
    * - ``words_bmc``
-     - WORDS_DEPTH
+     - smtbmc bitwuzla
+     - 11
      - A grant goes only to a reserved frame. A write never lands on a word
        that has not been read, and a rewrite lands on its own header. Every
        read finds the expected word of the expected frame, written and not yet
-       read, also across detours, continuations and returns. The frontier lies
-       between the release point and the reservation pointer, the reader never
-       passes the frontier, and a queue never holds more than 8 words for its
-       fixed segment and 8 for each pool segment it holds. An idle-queue return
-       comes only while the queue is idle in a pool segment.
+       read, also after a detour. The frontier lies between the release point
+       and the reservation pointer, the reader never passes the frontier, and
+       a queue never holds more than 8 words for its fixed segment and 8 for
+       each pool segment it holds. An idle-queue return comes only while the
+       queue is idle in a pool segment.
    * - ``value_bmc``
-     - VALUE_DEPTH
+     - smtbmc bitwuzla
+     - 12
      - One symbolic word, chosen at a free write, is read back exactly once, at
        its position in its frame and with its value (or the rewritten header),
        and its frame is not left before it is read.
    * - ``order_bmc``
-     - ORDER_DEPTH
+     - smtbmc bitwuzla
+     - 12
      - Of two symbolic reservations in one queue, the header of the earlier one
        is read first. Same-cycle scheduled reservations count in ascending port
        order.
-   * - ``banks_bmc``
-     - BANKS_DEPTH
+   * - ``banks_pdr``
+     - abc pdr
+     - unbounded
      - At most one write per bank and cycle, no write to a bank read in the
        same cycle, and writes of one bank in one cycle are of one queue. Every
-       write lands in a fixed bank of its own queue or in a pool segment held
-       by its best-effort queue, and every pool read is of a segment held by
-       the reading queue. A segment is granted only while no queue holds it,
-       and it is the lowest such segment. A segment is released, by the reader
-       or by an idle-queue return, only by its holder and only when none of
-       its words is unread.
+       write to a fixed bank is of a queue that owns the bank. A granted
+       segment is the lowest segment that no queue holds.
+   * - ``segs_bmc``
+     - smtbmc bitwuzla
+     - 16
+     - A segment is granted only while no queue holds it. Every pool write
+       lands in a segment held by the writer's best-effort queue, and every
+       pool read is of a segment held by the reading queue. A segment is
+       released, by the reader or by an idle-queue return, only by its holder
+       and only when none of its words is unread.
    * - ``grant_bmc``
-     - GRANT_DEPTH
+     - smtbmc bitwuzla
+     - 24
      - A write request is granted by its 17th cycle (GrantBound 17).
 
 The grant bound is 17 because a waiting write loses a cycle only to a grant
@@ -158,23 +168,38 @@ egress that re-reads frames can read a bank for longer, so a harness with
 re-reads should set ``ReadRun`` to the longest run of reads allowed on one
 bank.
 
-BANKS_NOTE
+Two runs of abc pdr were made on all the bank and segment rules with the pool
+in the build, and each was stopped after 21 minutes. The first ran plain
+``pdr``, and the second ran ``scorr`` and ``dc2`` before ``pdr``. Both proved
+the rules now in ``banks_pdr``, and the rule that a segment is granted only
+while no queue holds it, within a few minutes. Both left the four
+segment-holder rules of each port undecided. Those rules are therefore split
+off into the bounded ``segs_bmc``. A later pdr run of the bank rules with the
+grant rule alone among the pool rules proved the others but had not decided
+the grant rule after 18 minutes, so that rule moved to ``segs_bmc`` as well.
 
-The ``reach`` task (depth 26) covers these events, first reached at the
-cycle given:
+Depth
+^^^^^
+
+The ``reach`` task (depth 26) shows how deep a frame-level sequence through
+the pool lies. It covers these events, first reached in the step given. Step 0
+is the reset cycle, so an event in step n lies within a bounded proof of depth
+n + 1 or more.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover
-     - Cycle
+     - Step
    * - tracked word read back
      - 7
+   * - reader leaves the fixed segment for a detour
+     - 9
    * - word written again after it was read
      - 9
-   * - second tracked header read after the first
-     - 10
    * - pool word read
+     - 10
+   * - second tracked header read after the first
      - 10
    * - write waiting 7 cycles (with ``GrantBound`` 8)
      - 11
@@ -188,18 +213,123 @@ cycle given:
      - 22
    * - segment released by the reader
      - 23
+   * - segment released while a write of its queue lands in the next segment
+       (``ReleaseBesideWrite``)
+     - 23
 
-DEPTH_NOTE
+A best-effort frame detours, and its words are read from the pool, within the
+depth of every bounded task. An idle-queue return and a second grant of a
+released segment lie within ``segs_bmc`` (16). The reader following a
+continuation, to the next segment or back to the fixed segment, needs a depth
+of 23, and a segment released by the reader a depth of 24, so only
+``grant_bmc`` (24) reaches them. The words, value, order and segment-holder
+rules are therefore not proved through a continuation or a return. In these
+tasks the solver time of a step roughly doubles with each step past the
+tenth, and the depths were chosen to keep ``make formal`` near its budget of
+20 minutes on 2 cores. The wall time on a shared machine is not stable, so it
+is not given here. Reads across continuations and returns are checked by the
+top-level checker below, in simulation only.
+
+A run of ``segs_bmc`` to depth 24 was stopped in step 16, after the first 16
+steps had passed.
+
+Ring configurations
+^^^^^^^^^^^^^^^^^^^
+
+The requirements ask for every proof to run twice, with the multicast ring
+off and with a one-bank ring. This version has no multicast ring, so only the
+ring-off configuration runs, and both pool banks serve best-effort detours.
+The cover ``ReleaseBesideWrite`` of ``reach`` shows that a pool segment can
+be released while a write of a later frame of its queue lands in the segment
+that continues it (Design review, finding 10). The one-bank-ring
+configuration is not run.
 
 Running
 -------
 
-``make formal`` runs every task and fails when a proof fails or is undecided.
-``make formal-faults`` copies the RTL for each row of ``faults.txt``, applies
-its one-line fault and expects the named task to fail. ``reach`` checks that
-the covers are reachable.
+``make -j2 formal`` runs every task and fails when a proof fails or is
+undecided. ``make formal-<task>`` runs one task. ``reach`` checks that the
+covers are reachable. ``make formal-faults`` copies the RTL for each row of
+``faults.txt``, applies its one-line fault and expects the named task to fail.
+A task still running after 30 minutes counts as not caught.
 
-FORMAL_FAULTS
+The planted faults are deliberate test bugs. The table gives the run of
+``make formal-faults`` with the step of the first failing assertion. The rows
+of ``banks_pdr`` and ``segs_bmc`` were run again, by name with
+``dv/formal/run_faults.py``, after ``GrantFreeSegment`` moved to
+``segs_bmc``, and the table gives that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Task
+     - Change
+     - Result
+   * - ``frontier_ignores_writer``
+     - ``words_bmc``
+     - ``mtm_reserve``: the frontier is the reservation pointer, ignoring
+       outstanding writes
+     - fails, ``ReadWrittenWord`` in step 3
+   * - ``sched_order_reversed``
+     - ``order_bmc``
+     - ``mtm_reserve_sched``: same-cycle scheduled reservations placed in
+       descending port order
+     - fails, ``SecondAfterFirst`` in step 4
+   * - ``write_beside_read``
+     - ``banks_pdr``
+     - ``mtm_reserve_arb``: a write granted on a bank that is being read
+     - fails, ``NoWriteOnReadBank`` in step 5
+   * - ``both_writers_lose``
+     - ``grant_bmc``
+     - ``mtm_reserve_arb``: both colliding writes lose, whatever their age
+     - fails, ``GrantInBound`` in step 20
+   * - ``read_wrong_row``
+     - ``value_bmc``
+     - ``mtm_bankarray``: a read addresses the write row
+     - fails, ``TrackedValue`` in step 8
+   * - ``detour_leave_late``
+     - ``words_bmc``
+     - ``mtm_reserve_be``: a detour record's leave point one word late
+     - fails, ``ReadWrittenWord`` in step 10
+   * - ``idle_return_in_fixed``
+     - ``words_bmc``
+     - ``mtm_reserve_be``: an idle-queue return also in the fixed segment
+     - fails, ``IdleReturnWhenIdle`` in step 2
+   * - ``fixed_without_room``
+     - ``words_bmc``
+     - ``mtm_reserve_be``: a frame placed in the fixed segment without room
+     - not caught: the task passes at depth 11
+   * - ``seg_offered_held``
+     - ``segs_bmc``
+     - ``mtm_pool``: segment 0 offered while it is held
+     - fails, ``GrantFreeSegment`` in step 11
+   * - ``seg_highest_free``
+     - ``banks_pdr``
+     - ``mtm_pool``: the highest free segment offered
+     - fails, ``GrantLowestSegment`` in step 6
+   * - ``detour_wrong_seg``
+     - ``segs_bmc``
+     - ``mtm_reserve_be``: a detour writes to the other segment than the one
+       granted
+     - fails, ``WriteOwnSegment`` in step 7
+   * - ``record_wrong_seg``
+     - ``segs_bmc``
+     - ``mtm_reserve_be``: a detour record names the other segment
+     - fails, ``ReadOwnSegment`` in step 10
+   * - ``idle_return_busy``
+     - ``segs_bmc``
+     - ``mtm_reserve_be``: an idle-queue return without the release point at
+       the reservation pointer
+     - fails, ``IdleSegFreedEmpty`` in step 9
+
+Every fault but ``fixed_without_room`` makes its task fail. That fault lets a
+frame into the fixed segment without room. That happens only when the fixed
+segment lacks room and the queue cannot detour, because no pool segment is
+free or the queue already has two detour records. No word rule is broken
+within depth 11 with the fault in place, so ``words_bmc`` passes.
+``seg_offered_held`` was also run against a ``banks_pdr`` that still held
+``GrantFreeSegment``, and pdr had not decided it after 13 minutes.
 
 Top-level checker
 -----------------
@@ -302,7 +432,68 @@ checker silent.
      - ``smoke.small``
      - fires at cycle 175
 
-Every assertion of the checker fired through a one-line fault. The faults in
-``mtm_reserve`` and ``mtm_egress`` name lines of the version without pool
-segments. A row whose line is no longer found once fails the target, so such a
-row must be moved to the new line before the target passes again.
+These rows were not run again on the version with pool segments. Their lines
+are still found exactly once in its RTL. A row whose line is no longer found
+once fails the target, so such a row must be moved to the new line before the
+target passes again.
+
+The rows for pool segments were run on this version with ``make
+checker-faults CHECKER_JOBS=1 CHECKER_FAULTS="detour_wrong_seg
+record_wrong_seg seg_offered_held seg_released_early idle_return_busy
+fixed_without_room"``. The unfaulted ``pool_threshold.small``,
+``pool_room.small``, ``pool_release.small`` and ``pool_idle.small`` passed
+with the checker silent. The last column names the first assertion printed
+when it is not the named one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Fault
+     - Test
+     - Result
+   * - ``WriteOwnSegment``
+     - ``mtm_reserve_be``: a detour writes to the other segment than the one
+       granted
+     - ``pool_threshold.small``
+     - fires at cycle 3628
+   * - ``ReadOwnSegment``
+     - ``mtm_reserve_be``: a detour record names the other segment
+     - ``pool_threshold.small``
+     - fires at cycle 5965, after ``ReadHeldWord``
+   * - ``GrantFreeSegment``
+     - ``mtm_pool``: segment 0 offered while it is held
+     - ``pool_room.small``
+     - fires at cycle 9034
+   * - ``SegFreedEmpty``
+     - ``mtm_egress_runs``: the release run ends one word before the segment
+       end
+     - ``pool_release.small``
+     - not caught, the test passes with no assertion
+   * - ``IdleSegFreedEmpty``
+     - ``mtm_reserve_be``: an idle-queue return without the release point at
+       the reservation pointer
+     - ``pool_idle.small``
+     - not caught, the test passes with no assertion
+   * - ``RoomBound``
+     - ``mtm_reserve_be``: a frame placed in the fixed segment without room
+     - ``pool_room.small``
+     - not caught by ``RoomBound``. ``WriteOnFreeWord`` fires at cycle 26385,
+       after the RTL's own ``FixedCountBounded`` at cycle 26246
+
+
+Three rows are not caught by their named assertion. ``fixed_without_room`` is
+caught by ``WriteOnFreeWord`` instead, when a frame placed without room
+overwrites an unread fixed word, and the run ended without ``RoomBound``.
+``seg_released_early`` acts only when the release point stands on the last
+word of a pool segment whose continuation is set, and ``pool_release.small``
+was not shown to reach that case, so a test that ends a frame one word before
+a segment end is still needed. ``idle_return_busy`` drops the release
+condition of the idle-queue return, but the egress reports ``be_idle`` only
+while no best-effort frame waits, so with no write and no reservation
+outstanding the queue holds no word and the dropped condition appears to be
+implied at the top level. The reader model of the proofs reports ``be_idle``
+whenever no frame is being read, also while a complete frame waits, which is
+weaker than the specification. ``segs_bmc`` catches the fault through such a
+state, so that row shows that the rule is checked, not that the fault can
+occur with the real egress.
