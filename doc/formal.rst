@@ -177,6 +177,10 @@ segment-holder rules of each port undecided. Those rules are therefore split
 off into the bounded ``segs_bmc``. A later pdr run of the bank rules with the
 grant rule alone among the pool rules proved the others but had not decided
 the grant rule after 18 minutes, so that rule moved to ``segs_bmc`` as well.
+That run proved every rule now in ``banks_pdr``. The following run of
+``make formal-banks_pdr`` proved all of them except ``WriteOwnBank`` of port
+0, which it had not decided when it was stopped after 30 minutes, so
+``banks_pdr`` and ``make formal`` do not pass reliably within the budget.
 
 Depth
 ^^^^^
