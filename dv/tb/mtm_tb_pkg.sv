@@ -430,10 +430,40 @@ package mtm_tb_pkg;
     int underrun_frames;
     int underrun_cycles;
 
+    // line occupancy of every frame, logged for the gate checks
+    typedef struct {
+      longint first_valid;
+      longint first_taken;
+      longint last_cycle;
+      longint free_ps;
+      longint start_ps;
+      longint end_ps;
+      int bytes;
+    } wire_t;
+    bit log_wire;
+    longint line_free_ps;
+    wire_t line_entry;
+    wire_t wire_log[$];
+
     function new(int port);
       this.port = port;
       abort();
       ready = 1;
+    endfunction
+
+    // The line clock is locked to the block clock, so a cycle is 15,625 ps and a byte 8,000 ps of
+    // the same time. A frame goes on the line at the start of the cycle that takes its first beat,
+    // or when the previous gap ends, and a late last beat holds back its own bytes and the gap.
+    function void log_line(longint now, keep_t tkeep);
+      longint tail;
+      line_entry.bytes = 0;
+      foreach (current.keeps[i]) line_entry.bytes += $countones(current.keeps[i]);
+      line_entry.last_cycle = now;
+      line_entry.end_ps = line_entry.start_ps + longint'(line_entry.bytes + GapBytes) * BytePs;
+      tail = (now + 1) * CyclePs + longint'($countones(tkeep) + 12) * BytePs;
+      if (tail > line_entry.end_ps) line_entry.end_ps = tail;
+      line_free_ps = line_entry.end_ps;
+      if (log_wire) wire_log.push_back(line_entry);
     endfunction
 
     function void abort();
@@ -474,6 +504,10 @@ package mtm_tb_pkg;
           current.port = port;
           current.first_valid = first_valid;
           current.underrun_cycles = 0;
+          line_entry.first_valid = first_valid;
+          line_entry.first_taken = now;
+          line_entry.free_ps = line_free_ps;
+          line_entry.start_ps = (now * CyclePs > line_free_ps) ? now * CyclePs : line_free_ps;
           // a MAC that waited has no phase of its own yet
           if (random_phase && credit >= IdleCredit)
             credit = WordPs + int'($urandom_range(0, CyclePs - 1));
@@ -484,6 +518,7 @@ package mtm_tb_pkg;
         if (tlast) begin
           credit -= $countones(tkeep) * BytePs + GapBytes * BytePs;
           current.end_cycle = now;
+          log_line(now, tkeep);
           done = current;
           frames_out++;
           if (current.underrun_cycles > 0) begin

@@ -16,6 +16,19 @@ package mtm_tb_gate_pkg;
   localparam int SchedSlack = 16;
   localparam int QueuedGap = 32;
 
+  // wire checks, advances in 1/256 ns
+  localparam int NominalAdvance = 4000;
+  localparam int JudgedLag = 4;
+  localparam longint SpareNs = 11;
+  localparam longint TightNs = 48;
+  localparam longint CloseSearch = 200_000;
+  localparam int OverlapsShown = 20;
+
+  // covered rate range of the guard band, in 1/128 of an advance unit on average
+  localparam int FastLimit128 = 4000 * 128 + 125;
+  localparam int SlowLimit128 = 3584 * 128;
+  localparam int FastAdvance = 4001;
+
   // gate register window
   localparam int unsigned GateWindow = 'h8000;
   localparam int unsigned GateStride = 'h400;
@@ -38,6 +51,10 @@ package mtm_tb_gate_pkg;
 
   function automatic longint wire_ns(int length);
     return longint'(8 * (8 + length + 12));
+  endfunction
+
+  function automatic longint guarded_ns(int length);
+    return longint'(8 * (length + 24));
   endfunction
 
   // times compare unsigned, because the time input starts anywhere in 64 bits
@@ -177,6 +194,15 @@ package mtm_tb_gate_pkg;
     endfunction
   endclass
 
+  // a frame seen at the egress, waiting for its line record from the MAC
+  class mtm_gate_wire_job;
+    int unsigned id;
+    longint first_cycle;
+    longint last_cycle;
+    mtm_gate_view view;
+    bit sched;
+  endclass
+
   class mtm_gate_sched_rec;
     int unsigned id;
     int src;
@@ -233,6 +259,25 @@ package mtm_tb_gate_pkg;
     longint ends[int unsigned];
     longint start_gate_time[int unsigned];
 
+    // line records of the MAC, and whether a late beat has stretched the line's busy run
+    mtm_egress_mac mac;
+    mtm_gate_wire_job wire_jobs[$];
+    bit run_stalled;
+
+    // wire results, margins in 1/256 ns
+    int wire_checked;
+    int wire_overlaps;
+    int wire_short;
+    int wire_across_step;
+    int wire_at_limit;
+    int wire_tight;
+    int wire_disabled;
+    int wire_no_gate_time;
+    int wire_underrun;
+    int wire_mac_late;
+    longint wire_least_margin = 64'h7FFF_FFFF_FFFF_FFFF;
+    longint wire_worst_overshoot;
+
     function new(int port);
       this.port = port;
       view = new(0, null, null);
@@ -240,6 +285,21 @@ package mtm_tb_gate_pkg;
         sched_ring[i] = 1;
         be_ring[i] = 1;
       end
+    endfunction
+
+    function void wire_clear();
+      wire_checked = 0;
+      wire_overlaps = 0;
+      wire_short = 0;
+      wire_mac_late = 0;
+      wire_across_step = 0;
+      wire_at_limit = 0;
+      wire_tight = 0;
+      wire_disabled = 0;
+      wire_no_gate_time = 0;
+      wire_underrun = 0;
+      wire_least_margin = 64'h7FFF_FFFF_FFFF_FFFF;
+      wire_worst_overshoot = 0;
     endfunction
 
     function void commit(mtm_gate_list list);
@@ -287,6 +347,65 @@ package mtm_tb_gate_pkg;
     endfunction
   endclass
 
+  // wire results over all ports
+  class mtm_gate_wire_totals;
+    int checked;
+    int overlaps;
+    int short_spare;
+    int mac_late;
+    int across_step;
+    int at_limit;
+    int tight;
+    int disabled;
+    int no_gate_time;
+    int underrun;
+    int waiting;
+    longint least_margin = 64'h7FFF_FFFF_FFFF_FFFF;
+    longint worst_overshoot;
+
+    function void add(mtm_gate_port g);
+      checked += g.wire_checked;
+      overlaps += g.wire_overlaps;
+      short_spare += g.wire_short;
+      mac_late += g.wire_mac_late;
+      across_step += g.wire_across_step;
+      at_limit += g.wire_at_limit;
+      tight += g.wire_tight;
+      disabled += g.wire_disabled;
+      no_gate_time += g.wire_no_gate_time;
+      underrun += g.wire_underrun;
+      waiting += g.wire_jobs.size();
+      if (g.wire_least_margin < least_margin) least_margin = g.wire_least_margin;
+      if (g.wire_worst_overshoot > worst_overshoot) worst_overshoot = g.wire_worst_overshoot;
+    endfunction
+
+    function string describe();
+      string text;
+      text = $sformatf(
+          "%0d best-effort frames judged on the wire, %0d overlaps, %0d less than %0d ns before a close, %0d within %0d ns, %0d across a step, %0d capped at the covered rate; not judged: %0d gating disabled, %0d before the gate time, %0d after an underrun, %0d taken late by the MAC",
+          checked,
+          overlaps,
+          short_spare,
+          SpareNs,
+          tight,
+          TightNs,
+          across_step,
+          at_limit,
+          disabled,
+          no_gate_time,
+          underrun,
+          mac_late
+      );
+      if (checked > 0 && least_margin >= 0)
+        text = {
+          text, $sformatf("; closest end %0.3f ns before a close", real'(least_margin) / 256.0)
+        };
+      if (overlaps > 0)
+        text = {text, $sformatf("; worst overlap %0.3f ns", real'(worst_overshoot) / 256.0)};
+      return text;
+    endfunction
+  endclass
+
   class mtm_gate_env;
     mtm_gate_port ports[NumPorts];
     mtm_gate_sched_rec sched_by_id[int unsigned];
@@ -298,6 +417,13 @@ package mtm_tb_gate_pkg;
     logic [71:0] time_in[$];
     bit step_in[$];
     longint gate_steps[$];
+
+    // running sums by time input cycle of the ordinary gate-time advance in 1/256 ns, and of
+    // the cycles that advance faster than the covered range allows
+    longint advance_sum[$];
+    int beyond_sum[$];
+    longint last_ordinary = NominalAdvance;
+    int overlaps_shown;
 
     // ingress frames in progress
     bit in_frame[NumPorts];
@@ -387,9 +513,20 @@ package mtm_tb_gate_pkg;
         advance = value - time_in[now-1];
         step = advance < 72'(OrdinaryLow) || advance > 72'(OrdinaryHigh);
       end
+      sum_advance(value, step);
       time_in.push_back(value);
       step_in.push_back(step);
-      if (step && rst_n && now > first_out) gate_steps.push_back(now + GateLag);
+      if (step && rst_n && now > first_out) begin
+        if (gate_steps.size() > 0 && now + GateLag - gate_steps[$] < GateLag)
+          mtm_log::error($sformatf(
+                         "the time input steps in cycles %0d and %0d, less than %0d cycles apart (advance %0d)",
+                         gate_steps[$] - GateLag,
+                         now,
+                         GateLag,
+                         longint'(value - time_in[now-1])
+                         ));
+        gate_steps.push_back(now + GateLag);
+      end
 
       valid = gate_valid(now);
       tg = valid ? gate_ns(now) : 0;
@@ -402,7 +539,159 @@ package mtm_tb_gate_pkg;
       for (int p = 0; p < NumPorts; p++) begin
         ingress_beat(p, s_tvalid[p] && s_tready[p], s_tdata[p], s_tlast[p], s_tuser[p]);
         egress_beat(p, m_tvalid[p], m_tready[p], m_tdata[p], m_tkeep[p], m_tlast[p], valid, tg);
+        wire_poll(ports[p]);
       end
+    endfunction
+
+    // A step cycle counts the previous ordinary advance, so that the sum continues the timeline
+    // that was in force before the step.
+    function void sum_advance(logic [71:0] value, bit step);
+      longint ordinary;
+      bit beyond;
+      ordinary = 0;
+      beyond   = 0;
+      if (first_out >= 0 && now > first_out) begin
+        if (!step) begin
+          last_ordinary = longint'(value - time_in[now-1]);
+          beyond = last_ordinary > FastAdvance;
+        end
+        ordinary = last_ordinary;
+      end
+      advance_sum.push_back((now > 0 ? advance_sum[now-1] : 0) + ordinary);
+      beyond_sum.push_back((now > 0 ? beyond_sum[now-1] : 0) + beyond);
+    endfunction
+
+    function longint advance_at(longint cycle);
+      return advance_sum[cycle-GateLag];
+    endfunction
+
+    function int beyond_at(longint cycle);
+      return beyond_sum[cycle-GateLag];
+    endfunction
+
+    function bit step_between(longint first, longint last);
+      for (int i = gate_steps.size() - 1; i >= 0 && gate_steps[i] >= first; i--)
+      if (gate_steps[i] <= last) return 1;
+      return 0;
+    endfunction
+
+    // pair the frames seen at the egress with the line records of the MAC, both in order
+    function void wire_poll(mtm_gate_port g);
+      mtm_egress_mac::wire_t line;
+      mtm_gate_wire_job job;
+      if (g.mac == null) return;
+      while (g.mac.wire_log.size() > 0 && g.wire_jobs.size() > 0) begin
+        line = g.mac.wire_log.pop_front();
+        if (line.free_ps <= line.first_taken * CyclePs) g.run_stalled = 0;
+        if (line.end_ps > line.start_ps + longint'(line.bytes + GapBytes) * BytePs)
+          g.run_stalled = 1;
+        if (line.first_valid < g.wire_jobs[0].first_cycle) continue;
+        job = g.wire_jobs.pop_front();
+        if (line.first_valid != job.first_cycle || line.last_cycle != job.last_cycle) begin
+          mtm_log::error($sformatf(
+                         "port %0d frame %0d from cycle %0d to %0d has a MAC line record from cycle %0d to %0d",
+                         g.port,
+                         job.id,
+                         job.first_cycle,
+                         job.last_cycle,
+                         line.first_valid,
+                         line.last_cycle
+                         ));
+          continue;
+        end
+        if (!job.sched) wire_judge(g, job, line);
+      end
+    endfunction
+
+    // Judge a best-effort frame by its line occupancy, from the cycle of its first beat to the
+    // end of its gap, in the timeline and gate lists in force at its start.
+    function void wire_judge(mtm_gate_port g, mtm_gate_wire_job job, mtm_egress_mac::wire_t line);
+      longint first;
+      longint query;
+      longint last;
+      longint advance;
+      longint limit;
+      longint from;
+      longint close;
+      longint margin;
+      bit in_range;
+
+      // a frame started with gating disabled keeps that judgement when ENABLE is set
+      first = job.first_cycle;
+      if (!gate_valid(first) || !job.view.enabled) begin
+        g.wire_disabled++;
+        return;
+      end
+
+      // the fit counts from the gate time of cycle c - 2 for a first beat in cycle c + 2
+      query = first - JudgedLag;
+      if (!gate_valid(query)) begin
+        g.wire_no_gate_time++;
+        return;
+      end
+
+      // the wire model counts W(L) of block time a frame, which a late beat stretches
+      if (g.run_stalled) begin
+        g.wire_underrun++;
+        return;
+      end
+
+      // the bound assumes the first beat is taken when offered or within a cycle of a free wire
+      if (line.first_taken > line.first_valid &&
+          line.first_taken * CyclePs > line.free_ps + CyclePs) begin
+        g.wire_mac_late++;
+        return;
+      end
+
+      // Convert the end through the time input applied from the judged cycle on, fraction
+      // included. Beyond the fastest covered rate the guard band promises nothing, so the
+      // advance is capped there, with one unit of slack for the range and one for the last
+      // part cycle.
+      last = line.end_ps / CyclePs;
+      advance = advance_at(last) - advance_at(query) +
+          (line.end_ps - last * CyclePs) * (advance_at(last + 1) - advance_at(last)) / CyclePs;
+      limit = (line.end_ps - query * CyclePs) * FastLimit128 / (128 * CyclePs) + 2;
+      in_range = advance <= limit && beyond_at(last + 1) == beyond_at(query);
+      if (advance > limit) begin
+        advance = limit;
+        g.wire_at_limit++;
+      end
+
+      // A step that reaches the gate while the frame is out does not move its end, because the
+      // frame keeps the timeline of its start.
+      if (step_between(first + 1, last + 1)) g.wire_across_step++;
+
+      // the gate compares nanosecond parts, so the close is at or after X for a start before X
+      from  = gate_ns(first);
+      close = job.view.first_be_close(from, from + CloseSearch);
+      g.wire_checked++;
+      if (close < 0) return;
+      margin = (close - gate_ns(query)) * 256 - longint'(time_in[query-GateLag][7:0]) - advance;
+      if (close == from) margin = -1;
+      if (margin < g.wire_least_margin) g.wire_least_margin = margin;
+      if (margin >= 0 && margin < TightNs * 256) g.wire_tight++;
+      if (margin >= SpareNs * 256 || margin >= 0 && !in_range) return;
+      if (margin >= 0) begin
+        g.wire_short++;
+      end else begin
+        g.wire_overlaps++;
+        if (-margin > g.wire_worst_overshoot) g.wire_worst_overshoot = -margin;
+      end
+      if (overlaps_shown++ < OverlapsShown)
+        $display(
+            "WIRE port %0d best-effort frame %0d (%0d bytes): first beat offered in cycle %0d and taken in cycle %0d at gate time %0d, gap ends in cycle %0d at gate time %0.3f, %0.3f ns %0s the best-effort close at %0d",
+            g.port,
+            job.id,
+            line.bytes,
+            first,
+            line.first_taken,
+            from,
+            last,
+            real'(close) - real'(margin) / 256.0,
+            real'(margin < 0 ? -margin : margin) / 256.0,
+            margin < 0 ? "after" : "before",
+            close
+        );
     endfunction
 
     function void ingress_beat(int p, bit beat, word_t data, bit last, ing_user_t user);
@@ -465,6 +754,16 @@ package mtm_tb_gate_pkg;
       g.last_end = now;
     endfunction
 
+    function void wire_queue(mtm_gate_port g, int unsigned id);
+      mtm_gate_wire_job job = new();
+      job.id = id;
+      job.first_cycle = g.start_cycle;
+      job.last_cycle = now;
+      job.view = g.start_view;
+      job.sched = g.start_sched;
+      g.wire_jobs.push_back(job);
+    endfunction
+
     function void frame_done(mtm_gate_port g);
       longint free;
       longint wire_start;
@@ -476,6 +775,7 @@ package mtm_tb_gate_pkg;
       g.starts[id] = g.start_cycle;
       g.ends[id] = now;
       g.start_gate_time[id] = g.start_tg;
+      wire_queue(g, id);
 
       // wire time, with the steps seen while the length was unknown
       if (g.wire_open) begin
@@ -488,7 +788,7 @@ package mtm_tb_gate_pkg;
       // best effort against the schedule of its first cycle
       if (!g.start_sched && check_be && gate_valid(g.start_cycle) && g.start_view.enabled) begin
         wire_start = max_of(g.open_free, g.start_tg);
-        wire_end = wire_start + wire_ns(g.bytes) + be_margin;
+        wire_end = wire_start + guarded_ns(g.bytes) + be_margin;
         close = g.start_view.first_be_close(g.start_tg, wire_end);
         g.be_checked++;
         if (close >= 0) begin
@@ -617,6 +917,19 @@ package mtm_tb_gate_pkg;
       end
     endfunction
 
+    function mtm_gate_wire_totals wire_totals();
+      mtm_gate_wire_totals totals = new();
+      foreach (ports[p]) totals.add(ports[p]);
+      return totals;
+    endfunction
+
+    // totals so far, and counting starts again
+    function mtm_gate_wire_totals wire_take();
+      mtm_gate_wire_totals totals = wire_totals();
+      foreach (ports[p]) ports[p].wire_clear();
+      return totals;
+    endfunction
+
     function longint last_step_before(longint cycle);
       for (int i = gate_steps.size() - 1; i >= 0; i--)
       if (gate_steps[i] <= cycle) return gate_steps[i];
@@ -655,6 +968,7 @@ package mtm_tb_gate_pkg;
     bit delta_pending;
     longint last_step = -1000000;
     logic [71:0] last_value;
+    longint last_now = -1;
     int forward;
     int backward;
 
@@ -678,7 +992,17 @@ package mtm_tb_gate_pkg;
       return !jump_pending && !delta_pending;
     endfunction
 
+    // Under Verilator 5.052 next() runs once for each part of the concatenation that takes its
+    // result, so a second call in the same cycle returns the first result instead of advancing.
     virtual function logic [71:0] next(longint now, logic [71:0] current);
+      if (now != last_now) begin
+        last_value = advance_time(now, current);
+        last_now   = now;
+      end
+      return last_value;
+    endfunction
+
+    virtual function logic [71:0] advance_time(longint now, logic [71:0] current);
       logic [71:0] value;
       if (vary) begin
         if (hold <= 0) begin
@@ -698,8 +1022,51 @@ package mtm_tb_gate_pkg;
         delta_pending = 0;
         last_step = now;
       end
-      last_value = value;
       return value;
+    endfunction
+  endclass
+
+  // time input at a mean advance given in 1/128 of the unit, held or wandering between two
+  // values, with the steps of the base class
+  class mtm_gate_rate_timebase extends mtm_gate_timebase;
+    int rate;
+    bit wander;
+    int rate_low;
+    int rate_high;
+    int rate_hold;
+    int remainder;
+
+    function new(int rate);
+      super.new(1'b0, NominalAdvance);
+      this.rate = rate;
+    endfunction
+
+    function void hold_at(int rate);
+      this.rate = rate;
+      wander = 0;
+    endfunction
+
+    function void wander_within(int low, int high);
+      rate_low = low;
+      rate_high = high;
+      wander = 1;
+      rate_hold = 0;
+    endfunction
+
+    // mostly within 250 ppm of nominal, sometimes anywhere in the range
+    virtual function logic [71:0] advance_time(longint now, logic [71:0] current);
+      if (wander) begin
+        if (rate_hold <= 0) begin
+          if ($urandom_range(0, 3) == 0) rate = $urandom_range(rate_low, rate_high);
+          else rate = $urandom_range(NominalAdvance * 128 - 128, rate_high);
+          rate_hold = $urandom_range(20, 2000);
+        end
+        rate_hold--;
+      end
+      remainder += rate;
+      advance = remainder / 128;
+      remainder -= advance * 128;
+      return super.advance_time(now, current);
     endfunction
   endclass
 

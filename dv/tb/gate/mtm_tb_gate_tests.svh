@@ -153,7 +153,7 @@
   endtask
 
   // a 64-bit start time, on a 16 ns grid for the aligned tests
-  task automatic gate_start(bit vary, int advance);
+  task automatic gate_start(bit vary, int advance, mtm_gate_timebase base = null);
     int fixed;
     // the first time input after reset counts as a step
     while (env.now < env.first_cycle_out + 100) @(posedge clk);
@@ -162,8 +162,13 @@
       advance = fixed;
     end
     if ($test$plusargs("gate_vary")) vary = 1;
-    gate_time = new(vary, advance);
+    if (base != null) gate_time = base;
+    else gate_time = new(vary, advance);
     env.timebase = gate_time;
+    for (int p = 0; p < NumPorts; p++) begin
+      gate.ports[p].mac = env.egress[p];
+      env.egress[p].log_wire = 1;
+    end
     gate.active = 1;
     if (!$test$plusargs("gate_nojump")) gate_time.jump({64'd5_000_000_000_000 + 64'($urandom_range(0, 1000)) * 64'd16, 8'h0});
     wait_cycles(200);
@@ -211,9 +216,9 @@
     return gate.gate_ns(e.last_cycle);
   endfunction
 
-  // Both gates close for 1.5 to 2 us before every scheduled window. The wire model counts
-  // nominal nanoseconds, so with the time base up to 4% fast a best-effort frame can end up to
-  // 0.5 us later in gate time than W(L) says, and the closed entry keeps it off the window.
+  // Both gates close for 1.5 to 2 us before every scheduled window. With the time base up to 4%
+  // fast, far beyond the covered rate range, a best-effort frame can end up to 0.5 us later in
+  // gate time than the guard band allows for, and the closed entry keeps it off the window.
   function automatic mtm_gate_list schedule_list(longint base);
     mtm_gate_list list = new(base);
     list.add($urandom_range(1000, 2000), 1'b1, 1'b0);
@@ -223,6 +228,24 @@
     list.add($urandom_range(1000, 1500), 1'b1, 1'b0);
     list.add($urandom_range(1000, 3000), 1'b0, 1'b1);
     list.add($urandom_range(1500, 2000), 1'b0, 1'b0);
+    return list;
+  endfunction
+
+  // The gate_schedule cycle without the closed entries. With a length, the long best-effort
+  // window holds two or more frames of that length back to back with 0 to 63 ns to spare, so a
+  // backlogged queue often fills it to within a few tens of nanoseconds.
+  function automatic mtm_gate_list rate_list(longint base, int length);
+    mtm_gate_list list = new(base);
+    longint run;
+    longint first;
+    if (length > 0) run = (13000 / wire_ns(length)) * wire_ns(length) + $urandom_range(0, 63);
+    else run = $urandom_range(12500, 14000);
+    first = run / 2 + $urandom_range(0, 1000) - 500;
+    list.add($urandom_range(1000, 2000), 1'b1, 1'b0);
+    list.add(first, 1'b0, 1'b1);
+    list.add(run - first, $urandom_range(0, 2) == 0, 1'b1);
+    list.add($urandom_range(1000, 1500), 1'b1, 1'b0);
+    list.add($urandom_range(1000, 3000), 1'b0, 1'b1);
     return list;
   endfunction
 
@@ -239,12 +262,47 @@
     int busy;
     int boundary;
     int be_checked;
+    mtm_gate_wire_totals on_wire;
+    // the MAC logs a frame in the cycle of its last beat, perhaps after this monitor
+    wait_cycles(1);
     gate.summary(exact_open, exact_closed, busy, boundary, be_checked);
+    on_wire = gate.wire_totals();
     foreach (gate.late_count[d])
       $display("scheduled frames presented %0d cycles from the model: %0d", d, gate.late_count[d]);
     $display("gate checks: scheduled exact %0d open and %0d closed, %0d behind a busy egress, %0d near a gate change, best effort %0d, gate steps %0d",
              exact_open, exact_closed, busy, boundary, be_checked, gate.gate_steps.size());
+    $display("wire checks: %0s", on_wire.describe());
+    if (on_wire.overlaps > 0)
+      mtm_log::error($sformatf("%0d best-effort frames overlap a closed window on the wire",
+                               on_wire.overlaps));
+    if (on_wire.short_spare > 0)
+      mtm_log::error($sformatf("%0d best-effort frames end less than %0d ns before a close",
+                               on_wire.short_spare, SpareNs));
+    if (on_wire.waiting > 0)
+      mtm_log::error($sformatf("%0d frames left the egress without a line record of the MAC",
+                               on_wire.waiting));
   endtask
+
+  // a step aimed at a waiting handover or at the base of the active list, or a random one
+  function automatic longint step_delta(output bit aimed);
+    longint delta = 0;
+    for (int p = 0; p < NumPorts && delta == 0; p++) begin
+      mtm_gate_port g = gate.ports[p];
+      if (g.view.pending != null && g.view.pending.base - input_now() inside {[2000:30000]} &&
+          $urandom_range(0, 1) == 0)
+        delta = g.view.pending.base - input_now() + $urandom_range(0, 20000);
+      else if (g.view.pending == null && g.view.active != null &&
+               input_now() - g.view.active.base inside {[2000:30000]} &&
+               $urandom_range(0, 1) == 0)
+        delta = g.view.active.base - input_now() - $urandom_range(1000, 20000);
+    end
+    aimed = delta != 0;
+    if (!aimed) begin
+      delta = $urandom_range(1000, 40000);
+      if ($urandom_range(0, 1) == 0) delta = -delta;
+    end
+    return delta;
+  endfunction
 
   // tests
 
@@ -264,8 +322,10 @@
     int boundary;
     int be_checked;
     int targeted;
+    bit aimed;
     mtm_frame frame;
     word_t data;
+    mtm_gate_wire_totals on_wire;
 
     target = 1000;
     void'($value$plusargs("sched_cycles=%d", target));
@@ -307,22 +367,8 @@
 
       // steps, some of them across a waiting handover
       if (env.now >= next_step && gate_time.idle()) begin
-        delta = 0;
-        for (int p = 0; p < NumPorts && delta == 0; p++) begin
-          mtm_gate_port g = gate.ports[p];
-          if (g.view.pending != null && g.view.pending.base - input_now() inside {[2000:30000]} &&
-              $urandom_range(0, 1) == 0)
-            delta = g.view.pending.base - input_now() + $urandom_range(0, 20000);
-          else if (g.view.pending == null && g.view.active != null &&
-                   input_now() - g.view.active.base inside {[2000:30000]} &&
-                   $urandom_range(0, 1) == 0)
-            delta = g.view.active.base - input_now() - $urandom_range(1000, 20000);
-        end
-        if (delta != 0) targeted++;
-        else begin
-          delta = $urandom_range(1000, 40000);
-          if ($urandom_range(0, 1) == 0) delta = -delta;
-        end
+        delta = step_delta(aimed);
+        targeted += aimed;
         gate_time.step_by(delta);
         next_step = env.now + $urandom_range(2000, 8000);
         wait_cycles(2);
@@ -356,10 +402,72 @@
         mtm_log::error($sformatf("port %0d saw %0d handovers", p, gate.ports[p].handovers));
       expect_counter(1'b1, p, CntTooLong, 0);
     end
-    if (exact_closed < target / 4 || exact_open < 10 || be_checked < target * NumPorts)
+    on_wire = gate.wire_totals();
+    if (exact_closed < target / 4 || exact_open < 10 || be_checked < target * NumPorts ||
+        on_wire.checked < target * NumPorts)
       mtm_log::error("too few frames checked against the gate");
     if (gate_time.backward < 5 || gate_time.forward < 5 || targeted < 2)
       mtm_log::error("too few time steps");
+  endtask
+
+  // schedule cycles at the rate the time base is set to, with lists renewed on the way
+  task automatic rate_phase(string name, int target, bit steps, int stream_len[4],
+                            int fill[NumPorts], output mtm_gate_wire_totals totals);
+    longint first_cycles[NumPorts];
+    longint next_sched[NumPorts];
+    longint next_commit[NumPorts];
+    longint next_step;
+    longint least;
+    longint delta;
+    int stream;
+    bit aimed;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      first_cycles[p] = gate.ports[p].cycles_seen;
+      next_sched[p] = env.now + $urandom_range(0, 1000);
+      next_commit[p] = env.now + $urandom_range(20000, 60000);
+    end
+    next_step = env.now + 3000;
+    void'(gate.wire_take());
+
+    forever begin
+      wait_cycles(8);
+      least = gate.ports[0].cycles_seen - first_cycles[0];
+      for (int p = 1; p < NumPorts; p++)
+        if (gate.ports[p].cycles_seen - first_cycles[p] < least)
+          least = gate.ports[p].cycles_seen - first_cycles[p];
+      if (least >= target) break;
+
+      // scheduled frames of the stream maximum
+      for (int q = 0; q < NumPorts; q++) begin
+        if (env.now < next_sched[q]) continue;
+        stream = $urandom_range(0, 3);
+        void'(send((q + 3) % NumPorts, port_bit(q), 1'b1, 1 + stream, stream_len[stream]));
+        next_sched[q] = env.now + $urandom_range(1000, 3000);
+      end
+
+      if (steps && env.now >= next_step && gate_time.idle()) begin
+        delta = step_delta(aimed);
+        $display("cycle %0d: time step of %0d ns%0s", env.now, delta, aimed ? ", aimed" : "");
+        gate_time.step_by(delta);
+        next_step = env.now + $urandom_range(2000, 8000);
+        wait_cycles(2);
+      end
+
+      // new lists, never close to a step
+      for (int p = 0; p < NumPorts; p++) begin
+        mtm_gate_port g = gate.ports[p];
+        if (env.now < next_commit[p] || g.view.pending != null) continue;
+        if (env.now - g.handover_cycle < 200 || env.now - gate_time.last_step < 100) continue;
+        if (steps && next_step - env.now < 300) continue;
+        gate_program(p, rate_list(input_now() + longint'($urandom_range(40000, 200000)), fill[p]));
+        next_commit[p] = env.now + $urandom_range(30000, 150000);
+      end
+    end
+
+    totals = gate.wire_take();
+    $display("rate phase %0s: %0d schedule cycles on every port, %0s", name, least,
+             totals.describe());
   endtask
 
   // A scheduled queue can fill while its gate stays closed, so a scheduled frame may be dropped,
@@ -517,15 +625,15 @@
     base = input_now() + 100_000;
     base -= base % 16;
 
-    // port 0 scheduled window of 4 us, port 1 best-effort window of exactly W(1000)
+    // port 0 scheduled window of 4 us, port 1 best-effort window of exactly G(1000)
     sched_list = new(base);
     sched_list.add(4000, 1'b1, 1'b0);
     sched_list.add(16000, 1'b0, 1'b0);
     gate_program(0, sched_list);
     be_list = new(base);
     be_list.add(2000, 1'b0, 1'b0);
-    be_list.add(wire_ns(1000), 1'b0, 1'b1);
-    be_list.add(16000 - 2000 - wire_ns(1000), 1'b0, 1'b0);
+    be_list.add(guarded_ns(1000), 1'b0, 1'b1);
+    be_list.add(16000 - 2000 - guarded_ns(1000), 1'b0, 1'b0);
     be_list.add(14000, 1'b0, 1'b1);
     gate_program(1, be_list);
     gate_expect(1, GateStatus, 32'h4, 32'h4);
@@ -592,15 +700,17 @@
                miss_phase);
       if (t_fit < 0 || fit_phase != 2000)
         mtm_log::error($sformatf(
-                       "best-effort frame of 1000 bytes (wire time %0d ns, window %0d ns) started at phase %0d, expected exactly 2000",
-                       wire_ns(1000),
-                       wire_ns(1000),
+                       "best-effort frame of 1000 bytes (guarded wire time %0d ns, window %0d ns) started at phase %0d, expected exactly 2000",
+                       guarded_ns(1000),
+                       guarded_ns(1000),
                        fit_phase
                        ));
       if (t_miss < 0 || miss_phase != 16000)
         mtm_log::error($sformatf(
-                       "best-effort frame of 1001 bytes started at phase %0d, expected exactly 16000 (the 8160 ns window is 8 ns short)",
-                       miss_phase
+                       "best-effort frame of 1001 bytes started at phase %0d, expected exactly 16000 (the %0d ns window is %0d ns short)",
+                       miss_phase,
+                       guarded_ns(1000),
+                       guarded_ns(1001) - guarded_ns(1000)
                        ));
     end
     expect_counter(1'b1, 1, CntTooLong, 0);
@@ -792,12 +902,12 @@
     gate_expect(6, GateActWindow, word_t'(list.window()));
     gate_expect(6, GateActLength, 32'd4);
 
-    // W(977) + 18 ns = 7994 ns fits the 8000 ns window, W(978) + 18 ns = 8002 ns does not
-    lengths = '{300, 1522, 500, 981, 980, 977, 978, 1000, 64, 200};
+    // G(973) + 18 ns = 7994 ns fits the 8000 ns window, G(974) + 18 ns = 8002 ns does not
+    lengths = '{300, 1522, 500, 981, 976, 973, 974, 1000, 64, 200};
     expected_drops = 0;
     expected_out = 0;
     foreach (lengths[i]) begin
-      too_long[i] = wire_ns(lengths[i]) + FitMargin > list.window();
+      too_long[i] = guarded_ns(lengths[i]) + FitMargin > list.window();
       expected_drops += too_long[i];
       expected_out += !too_long[i];
       frames[i] = send(9, port_bit(6), 1'b0, 0, lengths[i]);
@@ -809,11 +919,11 @@
     foreach (frames[i]) begin
       mtm_expect e = find(frames[i]);
       bit sent = e != null && e.delivered;
-      $display("frame of %0d bytes, wire %0d ns: %0s", lengths[i], wire_ns(lengths[i]),
-               sent ? "sent" : "dropped");
+      $display("frame of %0d bytes, guarded wire time %0d ns: %0s", lengths[i],
+               guarded_ns(lengths[i]), sent ? "sent" : "dropped");
       if (sent == too_long[i])
-        mtm_log::error($sformatf("frame of %0d bytes (wire %0d ns, window %0d ns) %0s", lengths[i],
-                                 wire_ns(lengths[i]), list.window(),
+        mtm_log::error($sformatf("frame of %0d bytes (guarded wire time %0d ns, window %0d ns) %0s",
+                                 lengths[i], guarded_ns(lengths[i]), list.window(),
                                  sent ? "was sent" : "was not sent"));
     end
     expect_counter(1'b1, 6, CntTooLong, expected_drops);
@@ -926,6 +1036,81 @@
     gate_report();
   endtask
 
+  // best-effort frames on the wire with the time input at both limits of the covered rate range
+  // and wandering inside it with steps
+  task automatic test_gate_rate();
+    int target;
+    int stream_len[4];
+    int fill[NumPorts];
+    mtm_gate_rate_timebase rate;
+    mtm_gate_wire_totals fast;
+    mtm_gate_wire_totals slow;
+    mtm_gate_wire_totals wander;
+    mtm_gate_wire_totals rest;
+
+    target = 100;
+    void'($value$plusargs("rate_cycles=%d", target));
+    stream_len = '{64, 256, 700, 1200};
+    foreach (stream_len[s]) set_stream(1 + s, 1'b1, stream_len[s]);
+    rate = new(FastLimit128);
+    gate_start(1'b0, NominalAdvance, rate);
+
+    // best effort at line rate into every output, of one length on the even ports
+    for (int q = 0; q < NumPorts; q++) fill[q] = (q % 2 == 0) ? $urandom_range(64, 780) : 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      int q = (p + 1) % NumPorts;
+      env.traffic[p] = new(p);
+      env.traffic[p].add(make_flow(1'b0, 0, DestFixed, port_bit(q), fill[q] > 0 ? fill[q] : 64,
+                                   fill[q] > 0 ? fill[q] : MaxFrameBytes));
+    end
+    for (int p = 0; p < NumPorts; p++)
+      gate_program(p, rate_list(input_now() + 100_000 + 1000 * p, fill[p]));
+    $display("best-effort lengths by port: %0p (0 for random lengths)", fill);
+
+    rate.hold_at(FastLimit128);
+    rate_phase("at the fast limit", target, 1'b0, stream_len, fill, fast);
+    rate.hold_at(SlowLimit128);
+    rate_phase("at the slow limit", target, 1'b0, stream_len, fill, slow);
+    rate.wander_within(SlowLimit128, FastLimit128);
+    rate_phase("wandering with steps", target, 1'b1, stream_len, fill, wander);
+
+    stop_traffic();
+    drain();
+    check_counters();
+    gate_report();
+    rest = gate.wire_totals();
+
+    $display("gate_rate: %0d best-effort frames judged on the wire, %0d overlaps, %0d less than %0d ns before a close",
+             fast.checked + slow.checked + wander.checked + rest.checked,
+             fast.overlaps + slow.overlaps + wander.overlaps + rest.overlaps,
+             fast.short_spare + slow.short_spare + wander.short_spare + rest.short_spare, SpareNs);
+    rate_verdict("at the fast limit", fast);
+    rate_verdict("at the slow limit", slow);
+    rate_verdict("wandering with steps", wander);
+
+    // At the fast limit the test must reach the close. The slow limit ends every frame about a
+    // tenth of its wire time early, so it is not asked to.
+    if (fast.checked < target * NumPorts || slow.checked < target * NumPorts ||
+        wander.checked < target * NumPorts)
+      mtm_log::error("too few best-effort frames judged on the wire");
+    if (fast.tight + fast.overlaps < NumPorts)
+      mtm_log::error($sformatf("too few best-effort frames ended within %0d ns of a close", TightNs));
+
+    // the last phase must cross steps
+    if (wander.across_step == 0 || gate_time.forward < 3 || gate_time.backward < 3)
+      mtm_log::error("too few time steps while frames were on the wire");
+    for (int p = 0; p < NumPorts; p++) expect_counter(1'b1, p, CntTooLong, 0);
+  endtask
+
+  function automatic void rate_verdict(string name, mtm_gate_wire_totals totals);
+    if (totals.overlaps > 0)
+      mtm_log::error($sformatf("%0s: %0d best-effort frames overlap a close, worst by %0.3f ns",
+                               name, totals.overlaps, real'(totals.worst_overshoot) / 256.0));
+    if (totals.short_spare > 0)
+      mtm_log::error($sformatf("%0s: %0d best-effort frames end less than %0d ns before a close",
+                               name, totals.short_spare, SpareNs));
+  endfunction
+
   task automatic gate_expect_error(bit write, int port, int unsigned offset, word_t wdata,
                                    bit expected, string what);
     word_t rdata;
@@ -1013,6 +1198,7 @@
     void'($value$plusargs("max_errors=%d", mtm_log::max_errors));
     case (name)
       "gate_schedule": test_gate_schedule();
+      "gate_rate": test_gate_rate();
       "gate_step_back": test_gate_step_back();
       "gate_edge": test_gate_edge();
       "gate_handover": test_gate_handover();
