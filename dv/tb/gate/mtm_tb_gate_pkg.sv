@@ -861,16 +861,32 @@ package mtm_tb_gate_pkg;
       if (g.last_end >= predicted - SchedFromOpen || rec.queued) begin
         if (rec.queued) g.sched_queued++;
         else g.sched_busy++;
-        lower = sched_start_from(g, max_of(predicted, g.last_end + 1), start);
+        // The egress is not idle in the cycle of the last beat, so the start is decided one
+        // cycle later at the earliest and the first beat follows in the cycle after that.
+        lower = sched_start_from(g, max_of(predicted, g.last_end + 2), start);
         if (start < predicted || start > lower + SchedSlack)
           mtm_log::error($sformatf(
-                         "port %0d scheduled frame %0d (first ingress beat %0d) behind a busy egress presented in cycle %0d, expected from %0d to %0d",
+                         "port %0d scheduled frame %0d (first ingress beat %0d) behind a busy egress presented in cycle %0d, expected from %0d to %0d (previous frame ended %0d, last step at the gate %0d, last handover %0d, gate time %0d in cycle %0d and %0d in cycle %0d, active list %0s)",
                          g.port,
                          id,
                          rec.first_cycle,
                          start,
                          predicted,
-                         lower + SchedSlack
+                         lower + SchedSlack,
+                         g.last_end,
+                         last_step_before(
+                             start
+                         ),
+                         g.handover_cycle,
+                         gate_ns(
+                             lower
+                         ),
+                         lower,
+                         gate_ns(
+                             start - SchedFromOpen
+                         ),
+                         start - SchedFromOpen,
+                         g.view.active == null ? "none" : g.view.active.describe()
                          ));
         return;
       end
