@@ -284,8 +284,9 @@
   endtask
 
   // a step aimed at a waiting handover or at the base of the active list, or a random one
-  function automatic longint step_delta(output bit aimed);
+  function automatic longint step_delta(output int aimed_port);
     longint delta = 0;
+    aimed_port = -1;
     for (int p = 0; p < NumPorts && delta == 0; p++) begin
       mtm_gate_port g = gate.ports[p];
       if (g.view.pending != null && g.view.pending.base - input_now() inside {[2000:30000]} &&
@@ -295,9 +296,9 @@
                input_now() - g.view.active.base inside {[2000:30000]} &&
                $urandom_range(0, 1) == 0)
         delta = g.view.active.base - input_now() - $urandom_range(1000, 20000);
+      if (delta != 0) aimed_port = p;
     end
-    aimed = delta != 0;
-    if (!aimed) begin
+    if (aimed_port < 0) begin
       delta = $urandom_range(1000, 40000);
       if ($urandom_range(0, 1) == 0) delta = -delta;
     end
@@ -322,7 +323,7 @@
     int boundary;
     int be_checked;
     int targeted;
-    bit aimed;
+    int aimed_port;
     mtm_frame frame;
     word_t data;
     mtm_gate_wire_totals on_wire;
@@ -367,8 +368,8 @@
 
       // steps, some of them across a waiting handover
       if (env.now >= next_step && gate_time.idle()) begin
-        delta = step_delta(aimed);
-        targeted += aimed;
+        delta = step_delta(aimed_port);
+        targeted += aimed_port >= 0;
         gate_time.step_by(delta);
         next_step = env.now + $urandom_range(2000, 8000);
         wait_cycles(2);
@@ -412,15 +413,22 @@
 
   // schedule cycles at the rate the time base is set to, with lists renewed on the way
   task automatic rate_phase(string name, int target, bit steps, int stream_len[4],
-                            int fill[NumPorts], output mtm_gate_wire_totals totals);
+                            int fill[NumPorts], output mtm_gate_wire_totals totals,
+                            output real mean_advance);
     longint first_cycles[NumPorts];
+    longint phase_start;
+    longint advance;
+    longint advance_low;
+    longint advance_high;
+    longint advance_total;
+    longint ordinary;
     longint next_sched[NumPorts];
     longint next_commit[NumPorts];
     longint next_step;
     longint least;
     longint delta;
     int stream;
-    bit aimed;
+    int aimed_port;
 
     for (int p = 0; p < NumPorts; p++) begin
       first_cycles[p] = gate.ports[p].cycles_seen;
@@ -429,6 +437,7 @@
     end
     next_step = env.now + 3000;
     void'(gate.wire_take());
+    phase_start = gate.now;
 
     forever begin
       wait_cycles(8);
@@ -447,8 +456,11 @@
       end
 
       if (steps && env.now >= next_step && gate_time.idle()) begin
-        delta = step_delta(aimed);
-        $display("cycle %0d: time step of %0d ns%0s", env.now, delta, aimed ? ", aimed" : "");
+        delta = step_delta(aimed_port);
+        if (aimed_port >= 0)
+          $display("time step of %0d ns in cycle %0d, aimed at port %0d", delta, env.now,
+                   aimed_port);
+        else $display("time step of %0d ns in cycle %0d", delta, env.now);
         gate_time.step_by(delta);
         next_step = env.now + $urandom_range(2000, 8000);
         wait_cycles(2);
@@ -466,7 +478,23 @@
     end
 
     totals = gate.wire_take();
-    $display("rate phase %0s: %0d schedule cycles on every port, %0s", name, least,
+
+    // ordinary advance of the time input over the phase, in 1/256 ns
+    advance_low = OrdinaryHigh;
+    advance_high = OrdinaryLow;
+    advance_total = 0;
+    ordinary = 0;
+    for (longint c = phase_start + 1; c <= gate.now; c++) begin
+      if (gate.step_in[c]) continue;
+      advance = longint'(gate.time_in[c] - gate.time_in[c-1]);
+      if (advance < advance_low) advance_low = advance;
+      if (advance > advance_high) advance_high = advance;
+      advance_total += advance;
+      ordinary++;
+    end
+    mean_advance = (ordinary > 0) ? real'(advance_total) / real'(ordinary) : 0.0;
+    $display("rate phase %0s: cycles %0d to %0d, %0d schedule cycles on every port, advance %0d to %0d, mean %0.3f (1/256 ns), %0s",
+             name, phase_start, gate.now, least, advance_low, advance_high, mean_advance,
              totals.describe());
   endtask
 
@@ -1047,6 +1075,12 @@
     mtm_gate_wire_totals slow;
     mtm_gate_wire_totals wander;
     mtm_gate_wire_totals rest;
+    real fast_mean;
+    real slow_mean;
+    real wander_mean;
+    int checked;
+    int overlaps;
+    int short_spare;
 
     target = 100;
     void'($value$plusargs("rate_cycles=%d", target));
@@ -1068,11 +1102,11 @@
     $display("best-effort lengths by port: %0p (0 for random lengths)", fill);
 
     rate.hold_at(FastLimit128);
-    rate_phase("at the fast limit", target, 1'b0, stream_len, fill, fast);
+    rate_phase("at the fast limit", target, 1'b0, stream_len, fill, fast, fast_mean);
     rate.hold_at(SlowLimit128);
-    rate_phase("at the slow limit", target, 1'b0, stream_len, fill, slow);
+    rate_phase("at the slow limit", target, 1'b0, stream_len, fill, slow, slow_mean);
     rate.wander_within(SlowLimit128, FastLimit128);
-    rate_phase("wandering with steps", target, 1'b1, stream_len, fill, wander);
+    rate_phase("wandering with steps", target, 1'b1, stream_len, fill, wander, wander_mean);
 
     stop_traffic();
     drain();
@@ -1080,10 +1114,19 @@
     gate_report();
     rest = gate.wire_totals();
 
-    $display("gate_rate: %0d best-effort frames judged on the wire, %0d overlaps, %0d less than %0d ns before a close",
-             fast.checked + slow.checked + wander.checked + rest.checked,
-             fast.overlaps + slow.overlaps + wander.overlaps + rest.overlaps,
-             fast.short_spare + slow.short_spare + wander.short_spare + rest.short_spare, SpareNs);
+    checked = fast.checked + slow.checked + wander.checked + rest.checked;
+    overlaps = fast.overlaps + slow.overlaps + wander.overlaps + rest.overlaps;
+    short_spare = fast.short_spare + slow.short_spare + wander.short_spare + rest.short_spare;
+    $display("gate_rate: %0d best-effort frames judged on the wire (fast limit %0d, slow limit %0d, wandering with steps %0d, drain %0d), %0d violations (%0d overlaps, %0d less than %0d ns before a close)",
+             checked, fast.checked, slow.checked, wander.checked, rest.checked,
+             overlaps + short_spare, overlaps, short_spare, SpareNs);
+
+    // the phases must run at the rates they are named for
+    if (fast_mean < real'(FastLimit128) / 128.0 - 0.01 ||
+        slow_mean > real'(SlowLimit128) / 128.0 + 0.01 ||
+        wander_mean < real'(SlowLimit128) / 128.0 || wander_mean > real'(FastLimit128) / 128.0)
+      mtm_log::error($sformatf("mean advance %0.3f, %0.3f and %0.3f out of the phases' rates",
+                               fast_mean, slow_mean, wander_mean));
     rate_verdict("at the fast limit", fast);
     rate_verdict("at the slow limit", slow);
     rate_verdict("wandering with steps", wander);
