@@ -300,7 +300,10 @@ egress start of best effort, and the gate's guard band and shadow lists.
        before the close, and one chained behind a long frame can still end up
        to about 6 ns after it.
      - Gate unit test (+200, -200 and +244 ppm, frames at the limit on an idle
-       wire, chained and taken a cycle late), top-level test ``gate_rate``.
+       wire, chained and taken a cycle late), top-level tests ``gate_rate``
+       and ``gate_rate.small`` (best-effort frames judged on the MAC's wire
+       at +244 ppm, at the slowest ordinary advance, and at rates wandering
+       between them across steps).
 
 Findings on pool segments and the ring plan
 -------------------------------------------
