@@ -19,9 +19,9 @@ all: lint test elab
 
 .DEFAULT_GOAL := all
 
-# lint and elab take one core each and run beside the test runner
+# lint, elab and the mutants run beside the test runner
 ifneq ($(filter all test,$(or $(MAKECMDGOALS),all)),)
-MAKEFLAGS += -j3 --output-sync=target
+MAKEFLAGS += -j4 --output-sync=target
 endif
 
 # lint: verilator -Wall and slang on each shipped build

@@ -43,36 +43,44 @@ against a stepped time base.
   cut-through FIFO per port.
 - Best-effort frames stored whole in a 1024-word staging RAM per port and
   reserved at their exact length.
+- Pool segments of two banks lent to best-effort queues by separated
+  allocation (threshold 70% by default, in 1/1024 steps), with up to four
+  detour records per queue, release as the read position leaves a segment
+  and return of idle queues to their fixed segment.
 - Bank arbitration with reads first and the oldest reservation next, and a
   write frontier per queue that the egress never passes.
 - Per-port gate lists of 64 entries with a shadow list, handover at a cycle
   boundary, step resolution within the gate's fixed delay, and a guard band
-  that models the wire.
-- Frame checks, per-port drop and error counters, stream table and gate
-  windows over APB4, and a C register header (`sw/mtm_regs.h`).
+  that models the wire and covers a time input up to 244 ppm fast.
+- Frame checks, per-port drop and error counters, watermarks, stream table,
+  pool settings and gate windows over APB4, and a C register header
+  (`sw/mtm_regs.h`).
 
-Pool segments, detours and the multicast ring are not in this version. A
-best-effort frame with more than one destination is dropped and counted.
+The multicast ring is not in this version. A best-effort frame with more than
+one destination is dropped and counted (ring_drop).
 
 ## Use
 
 The test command, which CI runs, is
 
-    make lint test elab
+    make lint test elab mutants
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds, waivers in `rtl/lint/verilator.vlt` |
 | `make test` | every unit testbench, every top-level test and the header check (`dv/run_tests.py`), with assertions on and random initial state |
 | `make elab` | Yosys reads both product builds and checks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit testbench (`doc/mutants.rst`) |
+| `make formal` | the SymbiYosys proofs of the buffer core (`doc/formal.rst`, outside CI) |
+| `make checker-faults` | planted faults that the bound checker must catch in top-level tests (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | Yosys and OpenSTA on the large build at the slow corner (outside CI) |
 
-Lint and elab run beside the test runner, and the command fails when any of
-the three fails. The runner builds each testbench once and starts the longest
-chains of build and run first, ordered by the wall seconds of an earlier run
-in `dv/tests/run_seconds.txt`. A test that is not listed there is started
-early. The runner, `python3 dv/run_tests.py`, takes these options:
+Lint, elab and the mutants run beside the test runner, and the command fails
+when any of them fails. The runner builds each testbench once and starts the
+longest chains of build and run first, ordered by the wall seconds of an
+earlier run in `dv/tests/run_seconds.txt`. A test that is not listed there is
+started early. The runner, `python3 dv/run_tests.py`, takes these options:
 
 | option | effect |
 | --- | --- |
