@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Compare the register addresses, named fields, reset values and counter indices of sw/mtm_regs.h
-with the tables of doc/interface.rst."""
+"""Compare the register addresses and strides, named fields, reset values, table sizes, queue numbers
+and counter indices of sw/mtm_regs.h with the tables and text of doc/interface.rst."""
 import re
 import subprocess
 import sys
@@ -9,7 +9,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 
-# register name in the specification -> header expression for port 0, entry 0
+# register name in the specification -> header expression, with {p} the port, {i} the entry or
+# counter index, {s} the stream and {q} the queue
 LOCAL = {
     "ID": "MTM_ID",
     "BUILD": "MTM_BUILD",
@@ -18,32 +19,68 @@ LOCAL = {
     "POOL_CFG": "MTM_POOL_CFG",
     "POOL_STATUS": "MTM_POOL_STATUS",
     "POOL_WATERMARK": "MTM_POOL_WATERMARK",
-    "STREAM[s], s = 0 to 63": "MTM_STREAM(0)",
-    "QUEUE_WATERMARK[q], q = 0 to 2N - 1": "MTM_QUEUE_WATERMARK(0)",
-    "ingress counter i of port p": "MTM_ING_COUNTER(0, 0)",
-    "egress counter i of port p": "MTM_EGR_COUNTER(0, 0)",
+    "STREAM[s], s = 0 to 63": "MTM_STREAM({s})",
+    "QUEUE_WATERMARK[q], q = 0 to 2N - 1": "MTM_QUEUE_WATERMARK({q})",
+    "ingress counter i of port p": "MTM_ING_COUNTER({p}, {i})",
+    "egress counter i of port p": "MTM_EGR_COUNTER({p}, {i})",
 }
 GATE = {
-    "ENTRY[i], i = 0 to 63": "MTM_GATE_ENTRY(0, 0)",
-    "BASE_LO": "MTM_GATE_BASE_LO(0)",
-    "BASE_HI": "MTM_GATE_BASE_HI(0)",
-    "CYCLE": "MTM_GATE_CYCLE(0)",
-    "LENGTH": "MTM_GATE_LENGTH(0)",
-    "CONTROL": "MTM_GATE_CONTROL(0)",
-    "STATUS": "MTM_GATE_STATUS(0)",
-    "ACT_BASE_LO": "MTM_GATE_ACT_BASE_LO(0)",
-    "ACT_BASE_HI": "MTM_GATE_ACT_BASE_HI(0)",
-    "ACT_CYCLE": "MTM_GATE_ACT_CYCLE(0)",
-    "ACT_LENGTH": "MTM_GATE_ACT_LENGTH(0)",
-    "ACT_WINDOW": "MTM_GATE_ACT_WINDOW(0)",
+    "ENTRY[i], i = 0 to 63": "MTM_GATE_ENTRY({p}, {i})",
+    "BASE_LO": "MTM_GATE_BASE_LO({p})",
+    "BASE_HI": "MTM_GATE_BASE_HI({p})",
+    "CYCLE": "MTM_GATE_CYCLE({p})",
+    "LENGTH": "MTM_GATE_LENGTH({p})",
+    "CONTROL": "MTM_GATE_CONTROL({p})",
+    "STATUS": "MTM_GATE_STATUS({p})",
+    "ACT_BASE_LO": "MTM_GATE_ACT_BASE_LO({p})",
+    "ACT_BASE_HI": "MTM_GATE_ACT_BASE_HI({p})",
+    "ACT_CYCLE": "MTM_GATE_ACT_CYCLE({p})",
+    "ACT_LENGTH": "MTM_GATE_ACT_LENGTH({p})",
+    "ACT_WINDOW": "MTM_GATE_ACT_WINDOW({p})",
 }
-GATE_BASE = 0x8000
+
+# index values at which every address is compared, the first one at the base of each table
+SAMPLES = [dict(p=0, i=0, s=0, q=0), dict(p=1, i=1, s=1, q=1), dict(p=7, i=4, s=63, q=31)]
+
+# fields that the tables describe in words, (register, description) -> header macro
+WORDED = {
+    ("STREAM", "maximum length in bytes"): "MTM_STREAM_MAX_LEN_MASK",
+    ("STREAM", "enable"): "MTM_STREAM_ENABLE",
+    ("ENTRY", "offset in ns"): "MTM_GATE_ENTRY_OFFSET_MASK",
+    ("ENTRY", "scheduled open"): "MTM_GATE_ENTRY_SCHED_OPEN",
+    ("ENTRY", "best effort open"): "MTM_GATE_ENTRY_BE_OPEN",
+}
+
+# table sizes, register -> header macro
+COUNTS = {"STREAM": "MTM_STREAM_COUNT", "ENTRY": "MTM_GATE_ENTRY_COUNT"}
+
+WINDOW = re.compile(r"Port p owns the byte addresses (0x[0-9A-Fa-f]+ \+ 0x[0-9A-Fa-f]+p) ")
+QUEUES = re.compile(r"best-effort queue p at q = ([^.]+?) and scheduled queue p at q = ([^.]+?)\.")
 
 # reset values that the header names differently from MTM_<register>_RESET
 RESET_NAMES = {"ID": "MTM_ID_VALUE"}
 
 # a field written [h:l] NAME or [b] NAME in the local table
 FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([A-Z][A-Z0-9_]*)\b")
+WORDED_FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([a-z][a-z ]*[a-z])")
+TERM = re.compile(r"^(0x[0-9A-Fa-f]+|\d+)?([A-Za-z])?$")
+
+
+def evaluate(expression, values):
+    """Value of a sum of terms such as 0x1000, 0x80p, 4i or N, with the variables given."""
+    total = 0
+    for term in expression.replace(" ", "").split("+"):
+        match = TERM.match(term)
+        if not term or not match:
+            raise ValueError(f"term {term!r} of {expression!r} not understood")
+        factor = int(match.group(1), 0) if match.group(1) else 1
+        total += factor * (values[match.group(2)] if match.group(2) else 1)
+    return total
+
+
+def mask(high, low):
+    low = high if low == "" else low
+    return ((1 << (int(high) + 1)) - 1) & ~((1 << int(low)) - 1)
 
 
 def table_rows(text, first_header):
@@ -56,7 +93,6 @@ def table_rows(text, first_header):
         for row in rows[2:]:
             cells = [" ".join(c.split()) for c in re.split(r"\n     -(?: |$|(?=\n))", row)]
             if len(cells) >= 2:
-                cells[0] = cells[0].split()[0]
                 yield cells
 
 
@@ -83,23 +119,29 @@ def header_values(exprs, constants=()):
     return [None if v == "-" else int(v) for v in out.split()]
 
 
-def local_checks(rows):
-    """Yield (what, header expression, value) for the named fields and reset values."""
+def local_checks(rows, prefix):
+    """Yield (what, header expression, value) for the named fields, reset values and table
+    sizes."""
     for cells in rows:
         base = cells[1].split("[")[0]
         if not re.fullmatch(r"[A-Z][A-Z0-9_]*", base) or len(cells) < 5:
             continue
         reset = cells[3].replace("_", "")
         if re.fullmatch(r"0x[0-9A-Fa-f]+", reset) and int(reset, 16) != 0:
-            name = RESET_NAMES.get(base, f"MTM_{base}_RESET")
+            name = RESET_NAMES.get(base, f"{prefix}{base}_RESET")
             yield f"{base} reset", name, int(reset, 16)
         for high, low, field in FIELD.findall(cells[4]):
             if low == "":
-                yield f"{base}.{field}", f"MTM_{base}_{field}", 1 << int(high)
+                yield f"{base}.{field}", f"{prefix}{base}_{field}", 1 << int(high)
             else:
-                mask = ((1 << (int(high) + 1)) - 1) & ~((1 << int(low)) - 1)
-                yield f"{base}.{field} mask", f"MTM_{base}_{field}_MASK", mask
-                yield f"{base}.{field} shift", f"MTM_{base}_{field}_SHIFT", int(low)
+                yield f"{base}.{field} mask", f"{prefix}{base}_{field}_MASK", mask(high, low)
+                yield f"{base}.{field} shift", f"{prefix}{base}_{field}_SHIFT", int(low)
+        for high, low, words in WORDED_FIELD.findall(cells[4]):
+            if (base, words) in WORDED:
+                yield f"{base} {words}", WORDED[(base, words)], mask(high, low)
+        size = re.search(r"= 0 to (\d+)$", cells[1])
+        if base in COUNTS and size:
+            yield f"{base} entries", COUNTS[base], int(size.group(1)) + 1
 
 
 def counter_checks(text):
@@ -112,14 +154,19 @@ def counter_checks(text):
 
 def main():
     text = (ROOT / "doc" / "interface.rst").read_text()
+    errors = 0
+    window = WINDOW.search(" ".join(text.split()))
+    if not window:
+        print("gate window address not found in the specification")
+        return 1
     spec = {}
     local_rows = list(table_rows(text, "Address"))
+    gate_rows = list(table_rows(text, "Offset"))
     for cells in local_rows:
-        spec[("local", cells[1])] = int(cells[0], 16)
-    for cells in table_rows(text, "Offset"):
-        spec[("gate", cells[1])] = GATE_BASE + int(cells[0], 16)
+        spec[("local", cells[1])] = lambda v, e=cells[0]: evaluate(e, v)
+    for cells in gate_rows:
+        spec[("gate", cells[1])] = lambda v, e=cells[0]: evaluate(window.group(1), v) + evaluate(e, v)
     wanted = [("local", n, e) for n, e in LOCAL.items()] + [("gate", n, e) for n, e in GATE.items()]
-    errors = 0
     missing = [(k, n) for k, n, _ in wanted if (k, n) not in spec]
     for kind, name in missing:
         print(f"register {name} not found in the specification tables")
@@ -128,7 +175,26 @@ def main():
     for kind, name in sorted(extra):
         print(f"register {name} of the specification has no header check")
         errors += 1
-    fields = list(local_checks(local_rows))
+    addresses = [(kind, name, expr.format(**values), values)
+                 for values in SAMPLES for kind, name, expr in wanted]
+    fields = list(local_checks(local_rows, "MTM_")) + list(local_checks(gate_rows, "MTM_GATE_"))
+    for key, macro in WORDED.items():
+        if not any(f"{key[0]} {key[1]}" == what for what, _, _ in fields):
+            print(f"{key[0]} field '{key[1]}' not found in the specification tables")
+            errors += 1
+
+    # queue numbers of the watermarks
+    queues = QUEUES.search(" ".join(text.split()))
+    if not queues:
+        print("queue numbering of the watermarks not found in the specification")
+        errors += 1
+    else:
+        for ports, port in ((16, 3), (8, 7)):
+            values = dict(N=ports, p=port)
+            fields.append((f"best-effort queue {port} of {ports}", f"MTM_QUEUE_BE({port})",
+                           evaluate(queues.group(1), values)))
+            fields.append((f"scheduled queue {port} of {ports}", f"MTM_QUEUE_SCHED({ports}, {port})",
+                           evaluate(queues.group(2), values)))
 
     # counter indices, both ways
     counters = list(counter_checks(text))
@@ -148,23 +214,24 @@ def main():
             errors += 1
     fields += [c for c in counters if c[1] in enums]
 
-    values = header_values([e for _, _, e in wanted] + [e for _, e, _ in fields], enums)
-    for (kind, name, expr), value in zip(wanted, values):
+    values = header_values([e for _, _, e, _ in addresses] + [e for _, e, _ in fields], enums)
+    for (kind, name, expr, index), value in zip(addresses, values):
         if value is None:
             print(f"{name}: {expr} is not defined in the header")
             errors += 1
-        elif (kind, name) in spec and spec[(kind, name)] != value:
-            print(f"{name}: specification 0x{spec[(kind, name)]:04X}, header {expr} = 0x{value:04X}")
+        elif (kind, name) in spec and spec[(kind, name)](index) != value:
+            print(f"{name}: specification 0x{spec[(kind, name)](index):04X}, "
+                  f"header {expr} = 0x{value:04X}")
             errors += 1
-    for (what, expr, expected), value in zip(fields, values[len(wanted):]):
+    for (what, expr, expected), value in zip(fields, values[len(addresses):]):
         if value is None:
             print(f"{what}: {expr} is not defined in the header")
             errors += 1
         elif value != expected:
             print(f"{what}: specification 0x{expected:08X}, header {expr} = 0x{value:08X}")
             errors += 1
-    print(f"{len(wanted)} registers and {len(fields)} field, reset and counter values compared, "
-          f"{errors} mismatches")
+    print(f"{len(wanted)} registers at {len(SAMPLES)} index sets and {len(fields)} field, reset, size, "
+          f"queue and counter values compared, {errors} mismatches")
     print("PASS" if errors == 0 else "FAIL")
     return 1 if errors else 0
 
