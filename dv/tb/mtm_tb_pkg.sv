@@ -1578,6 +1578,8 @@ package mtm_tb_pkg;
       int place_missing[NumPorts];
       int pool_only[NumPorts];
       int be_only[NumPorts];
+      int forwarded_causes[4] = '{CntTruncated, CntBadTkeep, CntRunt, CntFcsError};
+      int deficit;
 
       pool.flush();
       foreach (missing_be[p]) begin
@@ -1630,7 +1632,8 @@ package mtm_tb_pkg;
       total_sched_counted = 0;
       for (int p = 0; p < NumPorts; p++) begin
         foreach (ing_count[p][i]) begin
-          if (i inside {CntRingDrop, CntPoolFull, CntBeFull, CntSchedFull, CntStagingFull, CntFrameIn})
+          if (i inside {CntRingDrop, CntPoolFull, CntBeFull, CntSchedFull, CntStagingFull, CntFrameIn,
+                        CntTruncated, CntBadTkeep, CntRunt, CntFcsError})
             continue;
           if (ing_read[p][i] != ing_count[p][i])
             mtm_log::error($sformatf(
@@ -1643,6 +1646,21 @@ package mtm_tb_pkg;
                            ing_count[p][i]
                            ));
         end
+
+        // A scheduled frame dropped as sched_full is counted there alone, so the counters of the
+        // forwarded errors fall short by exactly the errored frames among those drops.
+        deficit = 0;
+        foreach (forwarded_causes[k]) begin
+          int i = forwarded_causes[k];
+          if (ing_read[p][i] > ing_count[p][i])
+            mtm_log::error($sformatf("ingress %0d counter %0s is %0d, expected at most %0d", p,
+                                     ing_counter_name(i), ing_read[p][i], ing_count[p][i]));
+          deficit += ing_count[p][i] - ing_read[p][i];
+        end
+        if (deficit != ing_read[p][CntSchedFull] - missing_sched[p])
+          mtm_log::error($sformatf(
+                         "ingress %0d: truncated, bad_tkeep, runt and fcs_error %0d short of the frames seen, sched_full %0d with %0d frames without error missing",
+                         p, deficit, ing_read[p][CntSchedFull], missing_sched[p]));
 
         // resource drops
         resource = ing_read[p][CntStagingFull] + ing_read[p][CntBeFull] + ing_read[p][CntPoolFull];
