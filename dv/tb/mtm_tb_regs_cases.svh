@@ -300,6 +300,7 @@
   word_t seen_data[$];
   longint seen_first[MapPorts][$];
   longint seen_last[MapPorts][$];
+  longint seen_in_last[MapPorts][$];
   bit seen_inside[MapPorts];
   bit seen_on;
 
@@ -317,6 +318,7 @@
         if (s_axis_tvalid[p] && s_axis_tready[p]) begin
           if (!seen_inside[p]) seen_first[p].push_back(env.now);
           seen_inside[p] = !s_axis_tlast[p];
+          if (s_axis_tlast[p]) seen_in_last[p].push_back(env.now);
         end
         if (m_axis_tvalid[p] && m_axis_tready[p] && m_axis_tlast[p]) seen_last[p].push_back(env.now);
       end
@@ -331,6 +333,7 @@
     for (int p = 0; p < MapPorts; p++) begin
       seen_first[p].delete();
       seen_last[p].delete();
+      seen_in_last[p].delete();
       seen_inside[p] = 0;
     end
   endfunction
@@ -577,6 +580,268 @@
     check_counters();
   endtask
 
+  // register writes that meet a first beat
+  localparam int MeetEnable = 0;
+  localparam int MeetStream = 1;
+  localparam int MeetLength = 2;
+  localparam int MeetStreamIndex = 21;
+
+  int meet_seen[int];
+  int meet_totals[IngCounters];
+
+  function automatic string meet_name(int kind);
+    case (kind)
+      MeetEnable: return "INGRESS_EN";
+      MeetStream: return "STREAM enable";
+      default: return "STREAM length";
+    endcase
+  endfunction
+
+  function automatic int meet_key(int kind, int distance);
+    return 1000 * kind + distance;
+  endfunction
+
+  task automatic expect_meet_counter(string what, int src, int index);
+    word_t data;
+    reg_read(ing_addr(src, index), data);
+    if (data != word_t'(meet_totals[index]))
+      mtm_log::error($sformatf("%0s: ingress %0d %0s is %0d, expected %0d", what, src,
+                               ing_counter_name(index), data, meet_totals[index]));
+  endtask
+
+  // The write completes in cycle w (setup + 1) and the first beat is taken in cycle c0. The
+  // frame uses the value before the write when w >= c0 and the written value when w < c0.
+  task automatic meet_trial(int kind, int src, int dest, int lead);
+    int unsigned addr = (kind == MeetEnable) ? MapIngressEn : MapStream + 4 * MeetStreamIndex;
+    word_t kept;
+    word_t written_value;
+    bit cls = kind != MeetEnable;
+    int length = (kind == MeetLength) ? 200 : 96;
+    int distance;
+    bit old_value;
+    longint written;
+    string what;
+    mtm_frame frame;
+    mtm_apb_txn txn;
+
+    case (kind)
+      MeetEnable: begin
+        kept = MapPortMask;
+        written_value = MapPortMask & ~word_t'(port_bit(src));
+      end
+      MeetStream: begin
+        kept = stream_value(1'b1, MapMaxLength, '0);
+        written_value = stream_value(1'b0, MapMaxLength, '0);
+      end
+      default: begin
+        kept = stream_value(1'b1, MapMaxLength, '0);
+        written_value = stream_value(1'b1, MapMinLength, '0);
+      end
+    endcase
+    $display("%0s trial, write queued %0d cycles after the frame", meet_name(kind), lead);
+    reg_write(addr, kept);
+    wait_cycles(8);
+
+    watch_clear();
+    seen_on = 1;
+    if (lead < 0) begin
+      txn = queue_access(1'b1, addr, written_value);
+      wait_cycles(-lead);
+      frame = send(src, port_bit(dest), cls, MeetStreamIndex, length);
+    end else begin
+      frame = send(src, port_bit(dest), cls, MeetStreamIndex, length);
+      wait_cycles(lead);
+      txn = queue_access(1'b1, addr, written_value);
+    end
+    while (!txn.done) @(posedge clk);
+    wait_ingress_idle();
+    wait_cycles(4);
+    seen_on = 0;
+    reg_write(addr, kept);
+    drain(1500);
+
+    written = -1;
+    foreach (seen_setup[k]) if (seen_write[k] && seen_addr[k] == addr) written = seen_setup[k] + 1;
+    if (seen_first[src].size() != 1 || written < 0) begin
+      mtm_log::error($sformatf("%0s trial lead %0d: %0d first beats, write seen %b",
+                               meet_name(kind), lead, seen_first[src].size(), written >= 0));
+      return;
+    end
+    distance  = int'(written - seen_first[src][0]);
+    old_value = distance >= 0;
+    if (!meet_seen.exists(meet_key(kind, distance))) meet_seen[meet_key(kind, distance)] = 0;
+    meet_seen[meet_key(kind, distance)]++;
+
+    // outcome by the value the first beat saw
+    case (kind)
+      MeetEnable: meet_totals[CntFrameIn] += old_value;
+      MeetStream: begin
+        if (old_value) meet_totals[CntFrameIn]++;
+        else meet_totals[CntBadStream]++;
+      end
+      default: begin
+        meet_totals[CntFrameIn]++;
+        if (!old_value) meet_totals[CntTruncated]++;
+      end
+    endcase
+    what = $sformatf("%0s write %0d cycles after the first beat", meet_name(kind), distance);
+    $display("%0s write completes %0d cycles after the first beat, the frame sees the %0s value",
+             meet_name(kind), distance, old_value ? "old" : "new");
+    expect_meet_counter(what, src, CntFrameIn);
+    expect_meet_counter(what, src, CntBadStream);
+    expect_meet_counter(what, src, CntTruncated);
+  endtask
+
+  // A clear is swept across the tlast of a best-effort runt while the counter holds at least 1.
+  // The counter reads 1 when the clear comes before the increment and 0 from the cycle in which
+  // they meet. A 2 shows an increment that won over a clear in the same cycle.
+  task automatic runt_clear_sweep(int src, int dest);
+    int unsigned addr = ing_addr(src, CntRunt);
+    int result[int];
+    int distance;
+    int last_counted;
+    int first_cleared;
+    longint written;
+    word_t count;
+    word_t data;
+    mtm_apb_txn txn;
+
+    for (int run = 0; run < 96; run++) begin
+      int lead = 16 + run % 48;
+
+      reg_read(addr, count);
+      void'(send(src, port_bit(dest), 1'b0, 0, 60));
+      wait_ingress_idle();
+      wait_reg("runt ahead of the sweep", addr, count + 1, 600);
+
+      watch_clear();
+      seen_on = 1;
+      void'(send(src, port_bit(dest), 1'b0, 0, 60));
+      wait_cycles(lead);
+      txn = queue_access(1'b1, addr, $urandom);
+      while (!txn.done) @(posedge clk);
+      wait_ingress_idle();
+      wait_cycles(60);
+      seen_on = 0;
+      reg_read(addr, data);
+
+      written = -1;
+      foreach (seen_setup[k]) if (seen_write[k] && seen_addr[k] == addr) written = seen_setup[k] + 1;
+      if (seen_in_last[src].size() != 1 || written < 0) begin
+        mtm_log::error("runt clear sweep: runt or clear not seen");
+        continue;
+      end
+      distance = int'(written - seen_in_last[src][0]);
+      if (data > 1 || (result.exists(distance) && result[distance] != int'(data)))
+        mtm_log::error($sformatf(
+                       "runt clear sweep: runt counter %0d with the clear %0d cycles after tlast, counter %0d before",
+                       data, distance, count + 1));
+      result[distance] = int'(data);
+    end
+
+    last_counted = -1000;
+    first_cleared = 1000;
+    foreach (result[d]) begin
+      if (result[d] == 1 && d > last_counted) last_counted = d;
+      if (result[d] == 0 && d < first_cleared) first_cleared = d;
+    end
+    $display("clear sweep of ingress %0d runt over %0d distances: counted up to %0d, cleared from %0d cycles after tlast",
+             src, result.size(), last_counted, first_cleared);
+    if (last_counted == -1000 || first_cleared == 1000 || last_counted > first_cleared)
+      mtm_log::error("runt clear sweep: the runt counter does not turn once from counted to cleared");
+    else if (last_counted + 1 != first_cleared)
+      mtm_log::error($sformatf("runt clear sweep: no clear %0d cycles after tlast", last_counted + 1));
+  endtask
+
+  task automatic test_regs_meet(int kind);
+    int src = 4;
+    int dest = 5;
+
+    map_build();
+    env.model.no_loss = 1;
+    foreach (meet_totals[i]) meet_totals[i] = 0;
+    set_stream(MeetStreamIndex, 1'b1, MapMaxLength);
+    for (int round = 0; round < 2; round++)
+      for (int lead = -4; lead <= 3; lead++) meet_trial(kind, src, dest, lead);
+
+    foreach (meet_seen[key])
+      $display("write %0d cycles after the first beat: %0d trials", key - 1000 * kind, meet_seen[key]);
+    if (!meet_seen.exists(meet_key(kind, -1)) || !meet_seen.exists(meet_key(kind, 0)))
+      mtm_log::error($sformatf("%0s: the sweep missed the cycle before or the cycle of the first beat",
+                               meet_name(kind)));
+    check_counters();
+  endtask
+
+  // the sweep clears behind the back of the reference model, so every counter is cleared after it
+  task automatic test_regs_clear_runt();
+    map_build();
+    runt_clear_sweep(6, 7);
+    clear_counters();
+    check_counters();
+  endtask
+
+  // the three sweeps and the clear sweep in one run, the order in which the guard assertion of
+  // egress 5 fired
+  task automatic test_regs_same_cycle();
+    map_build();
+    env.model.no_loss = 1;
+    foreach (meet_totals[i]) meet_totals[i] = 0;
+    set_stream(MeetStreamIndex, 1'b1, MapMaxLength);
+    for (int kind = MeetEnable; kind <= MeetLength; kind++)
+      for (int round = 0; round < 2; round++)
+        for (int lead = -4; lead <= 3; lead++) meet_trial(kind, 4, 5, lead);
+    check_counters();
+    runt_clear_sweep(6, 7);
+    clear_counters();
+    check_counters();
+  endtask
+
+  // causes that need a particular sequence
+  task automatic test_counters_cases();
+    int sched_full;
+    word_t data;
+    mtm_frame frame;
+
+    map_build();
+    set_stream(1, 1'b1, MapMaxLength);
+
+    // errored scheduled frame that also underruns
+    frame = send(6, port_bit(7), 1'b1, 1, 600);
+    frame.stall_beat = 40;
+    frame.stall_cycles = 80;
+    frame.fcs_error = 1;
+    env.model.directive[frame.id] = MustDeliver;
+    drain();
+    expect_counter(1'b0, 6, CntFcsError, 1);
+    expect_counter(1'b1, 7, CntCtErrored, 1);
+    expect_counter(1'b1, 7, CntUnderrun, 1);
+    expect_counter(1'b1, 7, CntCtSkipped, 0);
+    expect_counter(1'b1, 7, CntFrameOut, 1);
+    if (env.egress[7].underrun_frames != 1)
+      mtm_log::error($sformatf("errored and stalled frame: %0d underrun frames seen, expected 1",
+                               env.egress[7].underrun_frames));
+
+    // Short scheduled frames back to back at one beat a cycle, each arriving while the one
+    // before waits for the final header of its predecessor. The cycle of that header write is
+    // not given, so the drops are checked against the frames missing and not predicted.
+    for (int round = 0; round < 4; round++) begin
+      frame = send(2, port_bit(3), 1'b1, 1, 64);
+      frame.word_ps = CyclePs;
+      frame.gap_ps = -GapBytes * BytePs;
+      env.model.directive[frame.id] = MustDeliver;
+      for (int k = 0; k < 4; k++) begin
+        frame = send(2, port_bit(3), 1'b1, 1, 8 + 4 * (round % 2));
+        frame.word_ps = CyclePs;
+        frame.gap_ps = -GapBytes * BytePs;
+      end
+      drain(1500);
+    end
+    reg_read(ing_addr(2, CntSchedFull), data);
+    sched_full = int'(data);
+    $display("ingress 2 sched_full %0d after 16 runts behind 4 scheduled frames", sched_full);
+    check_counters();
+  endtask
+
   task automatic test_regs_case(string name);
     fork
       watch_cycles();
@@ -586,6 +851,12 @@
       "regs_latency": test_regs_latency();
       "counters_pool": test_counters_pool();
       "reset_regs": test_reset_regs();
+      "regs_meet_enable": test_regs_meet(MeetEnable);
+      "regs_meet_stream": test_regs_meet(MeetStream);
+      "regs_meet_length": test_regs_meet(MeetLength);
+      "regs_clear_runt": test_regs_clear_runt();
+      "regs_same_cycle": test_regs_same_cycle();
+      "counters_cases": test_counters_cases();
       default: $fatal(1, "unknown test %0s", name);
     endcase
   endtask

@@ -861,7 +861,10 @@
       "review": test_review();
       "counters": test_counters();
       "registers": test_registers();
-      "regs_traffic", "regs_latency", "counters_pool", "reset_regs": test_regs_case(name);
+      "regs_traffic", "regs_latency", "counters_pool", "reset_regs", "regs_meet_enable",
+          "regs_meet_stream", "regs_meet_length", "regs_clear_runt", "regs_same_cycle",
+          "counters_cases":
+      test_regs_case(name);
       "pool_regs": test_pool_regs();
       "pool_threshold": test_pool_threshold();
       "pool_room": test_pool_room();
