@@ -256,7 +256,7 @@ Data word k (k from 1) holds frame bytes 4(k-1) to 4(k-1)+3, first byte in bits
      - the frame must leave marked errored
    * - [22]
      - mcref
-     - the word is a multicast reference (not used while the ring is off)
+     - the word is a multicast reference (see Multicast ring)
    * - [31:23]
      - itime
      - ingress time field
@@ -283,8 +283,8 @@ segments of F banks, numbered from 0, and segment s holds banks
 ``N * 2 * F + s * F`` to ``N * 2 * F + s * F + F - 1``. A pool segment has the
 shape of a fixed segment: its word k lies in bank ``N * 2 * F + s * F + k mod F``
 at row ``k div F``. The large build has 32 pool segments, the small build 16
-and the formal build 2. This version has no multicast ring, so every pool bank
-belongs to a segment.
+and the formal build 2. The segments that the multicast ring claims are never
+granted (see Multicast ring).
 
 Only best-effort queues use the pool. A best-effort queue holds its fixed
 segment and any number of pool segments. Each pool segment is held by at most
@@ -378,7 +378,7 @@ idle-queue return below.
 
 When a best-effort queue's reservation position is in a pool segment and the
 queue becomes idle (release position equal to reservation position, no write
-outstanding, no best-effort frame in progress at its egress, and no
+or reference outstanding, no best-effort frame in progress at its egress, and no
 reservation for the queue in the reservation pipeline), both positions move
 to the return point of its detour: the vpos stays, the next fixed word is at
 offset ``return count mod SegWords``, the detour record is retired and the
@@ -421,13 +421,14 @@ The staging RAM holds 1024 words and at most 64 frames. A best-effort frame
 that finds either limit reached while it arrives is dropped whole at its last
 beat (staging_full). Room is freed when a frame has been copied out.
 
-Per bank, a read always wins. Among writes to one bank (always writes of the
-same queue) the write nearest its queue's read position wins, which is the
-oldest reservation. A losing write retries in the next cycle.
+Per bank, a read always wins. Among writes to one bank (writes of the same
+queue, or ring writes) the oldest reservation wins, which for a queue is the
+write nearest its read position. A losing write retries in the next cycle.
 
 The write frontier of a queue is the position of its oldest outstanding write,
-or its reservation position when none is outstanding. Every word before the
-frontier has been written, except the unused reserved words of scheduled
+or its reservation position when none is outstanding. A pending multicast
+reference is an outstanding write. Every word before the frontier has been
+written, except the unused reserved words of scheduled
 frames. A scheduled frame stays outstanding until its final header is
 written. The egress never reads at or past the frontier.
 
@@ -440,7 +441,176 @@ Best-effort reservations pass through one pipeline that takes one request a
 cycle, round-robin over the ports. Frames from one ingress port to one egress
 port in one class therefore leave in their arrival order. The order of
 best-effort frames from different ingress ports that complete within a few
-cycles of each other is free.
+cycles of each other is free. A multicast frame takes its place in every
+accepted destination's queue in the cycle of its decision.
+
+Multicast ring
+^^^^^^^^^^^^^^
+
+A best-effort frame with more than one destination bit is a multicast frame.
+It is stored once in the multicast ring, a queue of R pool banks shared by all
+egress ports, and every accepted destination receives a one-word reference in
+its best-effort queue. The egress that reaches the reference reads the frame
+from the ring and then goes on with its own queue. Scheduled frames never use
+the ring.
+
+Ring banks
+""""""""""
+
+``RING_CFG.SIZE`` sets R. The ring holds RingWords = R x 512 words (R x 8 in
+the formal build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - SIZE
+     - R
+     - Large
+     - Small
+     - Formal
+   * - 0
+     - 0 (ring off)
+     - 0
+     - 0
+     - 0
+   * - 1
+     - N/2
+     - 8
+     - 4
+     - 1
+   * - 2 (reset value)
+     - N
+     - 16
+     - 8
+     - 2
+
+Ring bank j (j from 0 to R - 1) is bank ``NumBanks - R + j``. The ring
+therefore claims the R/F pool segments with the highest numbers, segments
+``NumPoolSegs - R/F`` to ``NumPoolSegs - 1`` (24 to 31 in the large build with
+R = N). A claimed segment is never granted to a queue, so detours use only the
+remaining segments, and it returns to the pool only when R changes.
+
+The ring counts words in a ring vpos modulo 2 x N x 512: 2\ :sup:`14` in the
+large build, 2\ :sup:`13` in the small build and 2\ :sup:`5` in the formal
+build. Ring word v lies in ring bank ``v mod R`` at row ``(v div R) mod 512``,
+striped like a segment. The ring keeps a reservation position and a release
+position, both 0 after reset and kept across size changes. The ring occupancy
+is the reservation position minus the release position.
+
+Descriptors
+"""""""""""
+
+Every frame in the ring has a descriptor, which holds the frame's words and a
+bitmap of N bits, one for each destination that still has to read the frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Descriptors
+   * - large
+     - 512
+   * - small
+     - 256
+   * - formal
+     - 8
+
+The large build's table covers a full ring of minimum frames (8192 / 17
+words). Descriptors are allocated in circular order, index 0 first after reset,
+and freed in the same order. A descriptor is in use from the cycle after the
+decision that allocates it until the ring frees it.
+
+In every cycle in which the oldest descriptor in use has an empty bitmap, the
+ring frees it. From the next cycle the descriptor is free and the release
+position has advanced by the frame's words. At most one descriptor is freed a
+cycle, and a frame is never freed before an older one, so a destination that
+does not drain holds back the release of every newer ring frame.
+
+A multicast frame of W words has room in the ring when R is not 0, fewer
+descriptors than the table holds are in use, and W is at most RingWords minus
+the ring occupancy.
+
+Reference word
+""""""""""""""
+
+A ring frame is stored like a best-effort frame, one header word with mcref at
+0 followed by its data words, W words in all from the ring vpos of its header.
+A reference is one word in a best-effort queue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [21:0]
+     - vpos
+     - ring vpos of the ring frame's header, zero above the ring vpos width
+   * - [22]
+     - mcref
+     - 1
+   * - [31:23]
+     - desc
+     - descriptor index, zero above bit 23 + log2 of the table size
+
+Reservation of a multicast frame
+""""""""""""""""""""""""""""""""
+
+A multicast request passes through the best-effort pipeline like any other
+request and is decided in one cycle y. The first of these rules that applies
+decides it:
+
+#. The ring is off: the frame is dropped and counted (ring_drop).
+#. A queue named by a destination bit holds a pending reference in cycle y:
+   the request is refused. Nothing changes and nothing is counted. The
+   ingress keeps the frame and requests again, and the request competes in
+   the round robin like a new one, so it never holds the pipeline.
+#. No descriptor is free, or the frame has no room in the ring: the frame is
+   dropped and counted (ring_drop).
+#. Otherwise each destination d of the frame is accepted when, in cycle y,
+   bit d of ``EGRESS_EN`` is set, the occupancy U of best-effort queue d is
+   below the reference limit of 1024 words (8 in the formal build), and the
+   queue has room for its reference by the rule below. A destination that is
+   not accepted is dropped from the frame and counted at that destination
+   (mc_drop, an egress counter). When no destination is accepted the frame is
+   dropped whole and is counted only in mc_drop.
+
+An accepted frame is given W ring words from the ring reservation position,
+which grows by W, and the next descriptor, whose bitmap holds the accepted
+destinations. Every accepted destination's queue receives a reference at its
+reservation position, which grows by one. All of this happens in cycle y, and
+the frame counts once in frame_in.
+
+A reference is placed by the rules of Placement for a one-word frame, except
+that it never takes a pool segment:
+
+* While the queue's reservation position is in its fixed segment, the
+  reference is placed at offset ``fixed count mod SegWords`` when the fixed
+  free words are at least 1, and the fixed count grows by one. A reference
+  never detours, whatever the threshold.
+* In pool segment s at offset o below SegWords, the reference is placed in s
+  at offset o.
+* At o = SegWords, with the continuation of s still open, the reference sets
+  the continuation to the return point when the fixed free words are at least
+  1, and it is placed at offset ``fixed count mod SegWords`` of the fixed
+  segment. Otherwise the queue has no room for it.
+
+A reference is pending from cycle y + 1 until it has been written. The reserve
+writes every reference itself, outside the ingress write slots, under the
+same bank rules as any other write. The ingress port's best-effort writer
+writes the ring frame, header first, as it would write a unicast frame. Each
+best-effort queue holds at most one pending reference. A pending reference is
+an outstanding write of its queue at its position, so the queue's write
+frontier never passes it and the queue is not idle while it waits.
+
+The ring frontier is the ring vpos of the header of the oldest ring frame that
+is not yet completely written, or the ring reservation position when every
+ring frame is written. A ring frame whose header is at v is complete when
+``(ring frontier - v)`` modulo the ring vpos range lies in 1 to RingWords.
+
+Each destination receives the reference in the order of reservations, so the
+unicast and multicast frames that leave one egress port leave in the order of
+their decisions.
 
 Egress
 ------
@@ -511,6 +681,52 @@ best-effort release position.
 After an idle-queue return the egress reads and releases the queue in its
 fixed segment, with the release position at offset return count, and reports
 no release for the returned segment.
+
+Ring frames
+^^^^^^^^^^^
+
+A reference in a best-effort queue stands for the ring frame it names. When
+the reference is at the head of the queue and the ring frame is complete, the
+egress reads the ring frame from its header, and the frame takes part in the
+best-effort rules (gate, guard band, too_long) with the length from the ring
+frame's header. After the ring frame the egress goes on with the word after
+the reference.
+
+Ring banks serve every egress, so ring reads follow a fixed rotation. Let the
+rotation phase c(t) be the number of cycles from the first cycle out of reset
+to cycle t, modulo N, and let k = N/R. In cycle t egress e is offered ring bank
+
+    ((c(t) + e) div k) mod R
+
+when ``(c(t) + e) mod k`` is 0, and no ring bank otherwise. With R = N every
+egress is offered ring bank ``(c(t) + e) mod N`` in every cycle. With R = N/2
+egress e is offered ring bank ``((c(t) + e) / 2) mod (N/2)`` in the cycles in
+which c(t) + e is even. No two egresses are offered one bank in one cycle. An
+egress reads a ring bank only in a cycle in which it is offered that bank, as
+its one read of that cycle.
+
+Each offer to an egress names the bank after the one it was offered before,
+so an egress that reads word v of its frame in an offered cycle is offered the
+bank of word v + 1 next. Such an egress is aligned and reads R/N words a cycle
+for as long as it takes every offer. An egress that declines an offer waits N
+cycles, in both ring sizes, until the bank of its next word comes round again.
+While a ring frame is being read, its offers take priority over every other
+read of the egress. Ring writes use the ring banks that no egress reads in the
+cycle.
+
+The egress decides to start a ring frame only in a cycle in which it is
+aligned to the frame and has read at least 4 of its data words (all of them
+for a frame of fewer than 4). Its ring buffer holds at least 16 words, which
+covers the 7.8 words that the MAC takes while the egress waits for a declined
+bank to come round (ceil(N x 125 / 256) words), the three cycles of read
+latency and the four words of lead. A ring frame read under this rule at
+either ring size never underruns.
+
+When the egress has issued the read of the last word of a ring frame, or drops
+the frame as too long, it clears its bit in the frame's descriptor in the next
+cycle, and the release position of its best-effort queue passes the reference
+in that cycle. A ring frame that is put back for a scheduled frame is read
+again from its header and clears nothing until it is finished.
 
 Scheduled frames
 ^^^^^^^^^^^^^^^^
@@ -1002,9 +1218,15 @@ The counters are per ingress port unless marked egress.
    * - best-effort queue without room at reservation
      - frame dropped
      - be_full
-   * - best-effort frame with more than one destination while the ring is off
+   * - multicast frame while the ring is off, or without a free descriptor or
+       room in the ring
      - frame dropped
      - ring_drop
+   * - destination of a multicast frame that is disabled in ``EGRESS_EN``, at
+       or above the reference limit, or without room for its reference
+     - destination dropped from the frame, the frame dropped when no
+       destination remains
+     - mc_drop (egress, at the destination)
    * - scheduled frame longer than its reservation (4 x (reserved words - 1)
        bytes), or whose cut-through FIFO fills
      - truncated to the words that fit, last beat errored
@@ -1024,8 +1246,8 @@ The counters are per ingress port unless marked egress.
    * - egress underrun despite the start rule
      - last beat errored
      - underrun (egress)
-   * - APB access to an unmapped address, a write to a read-only register, or a
-       refused value
+   * - APB access to an unmapped address, a write to a read-only register, a
+       refused value, or a ring size that cannot be taken
      - PSLVERR, no state change
      - (none)
 
@@ -1102,6 +1324,26 @@ of read-only registers complete normally.
      - RW
      - 0
      - [5:0] IN_USE, highest number of pool segments in use
+   * - 0x001C
+     - RING_CFG
+     - RW
+     - 0x0000_0002
+     - [1:0] SIZE, ring banks: 0 none, 1 N/2, 2 N
+   * - 0x0020
+     - RING_STATUS
+     - RO
+     - 0x0000_000E
+     - [1:0] SIZE in force, [2] CHANGE, [3] EMPTY
+   * - 0x0024
+     - RING_WATERMARK
+     - RW
+     - 0
+     - [13:0] WORDS, highest ring occupancy in words
+   * - 0x0028
+     - DESC_WATERMARK
+     - RW
+     - 0
+     - [9:0] IN_USE, highest number of descriptors in use
    * - 0x0100 + 4s
      - STREAM[s], s = 0 to 63
      - RW
@@ -1131,6 +1373,33 @@ above 1023, returns PSLVERR and changes nothing. A threshold of 0 is accepted
 and puts every best-effort queue that holds at least one word above its
 threshold.
 
+Ring size
+^^^^^^^^^
+
+A ``RING_CFG`` write with SIZE = 3 returns PSLVERR without wait states. Any
+other ``RING_CFG`` write waits for the reservation pipeline. Let x be the
+cycle of its setup phase. The write is decided in cycle y, the first cycle
+from x + 1 on in which the best-effort pipeline holds no request (see Release
+of pool segments). The pipeline acknowledges no request in cycles x + 1 to y,
+so y is at most x + 3. PREADY, with PSLVERR for a refused write, follows in
+cycle y + 1.
+
+A write of the SIZE in force is accepted and changes nothing. Any other SIZE is
+taken only when, in cycle y, no descriptor is in use and every segment that the
+new size claims is in the ring or held by no queue. A segment released in cycle
+y still counts as held. Otherwise the write returns PSLVERR and changes
+nothing. A new size is in force from cycle y + 1, for decisions and for ring
+reads, and the segments it gives back to the pool are free for decisions from
+that cycle.
+
+``RING_STATUS.CHANGE`` is 1 when no descriptor is in use and every segment
+that a ring of N banks claims is in the ring or held by no queue, so a write
+of any SIZE would be taken if traffic changed nothing before it is decided.
+``RING_STATUS.EMPTY`` is 1 when no descriptor is in use. A ``RING_STATUS``
+read returns the value of the cycle before its setup phase. Because a
+descriptor stays in use until every destination has read its frame, a size
+change needs every multicast frame to have left every egress.
+
 .. list-table:: Counter index
    :header-rows: 1
 
@@ -1154,7 +1423,7 @@ threshold.
      - frame_out
    * - 5
      - sched_full
-     -
+     - mc_drop
    * - 6
      - bad_stream
      -
@@ -1181,7 +1450,8 @@ threshold.
      -
 
 frame_in counts frames accepted by a reservation and frame_out counts frames
-sent with ``tlast``. Counters are 32 bits wide and saturate. Any write to a
+sent with ``tlast``. mc_drop counts the multicast frames that dropped the port
+as a destination. Counters are 32 bits wide and saturate. Any write to a
 counter clears it. When a clear and an increment meet in one cycle the counter
 becomes 0 and that event is not counted.
 
@@ -1192,8 +1462,10 @@ The occupancy of every queue (U, the reservation position minus the release
 position modulo the vpos width) and the number of pool segments in use are
 sampled in every cycle. ``QUEUE_WATERMARK[q]`` holds the highest occupancy of
 queue q, best-effort queue p at q = p and scheduled queue p at q = N + p.
-``POOL_WATERMARK`` holds the highest number of segments in use. A watermark
-is 0 after reset. ``POOL_STATUS`` shows the current number of segments in
+``POOL_WATERMARK`` holds the highest number of segments in use.
+``RING_WATERMARK`` holds the highest ring occupancy in words, and
+``DESC_WATERMARK`` the highest number of descriptors in use. A watermark is 0
+after reset. ``POOL_STATUS`` shows the current number of segments in
 use.
 
 A value of cycle t is included in a watermark read whose setup phase is in
@@ -1233,3 +1505,25 @@ Same-cycle outcomes
      - both are counted in frame_in
    * - errored scheduled frame that also underruns
      - both ct_errored and underrun are counted
+   * - ``RING_CFG`` write pending and a best-effort request
+     - the request is acknowledged only after the cycle y in which the write is
+       decided
+   * - ring size decided in cycle y and a segment released in cycle y
+     - the segment counts as held
+   * - last descriptor bit cleared by an egress in cycle t
+     - the bitmap is empty in cycle t + 1, the ring frees the descriptor in
+       cycle t + 1 if it is the oldest, and its words and index are free for
+       decisions from cycle t + 2
+   * - bits of one descriptor cleared by several egresses in one cycle
+     - all are cleared
+   * - descriptor bit clear and allocation of the same index
+     - cannot meet, because an index is allocated only after the ring has
+       freed it
+   * - ring release and a multicast decision in one cycle
+     - the decision uses the release position and descriptors in use before
+       the release
+   * - multicast decision in cycle y and the write of a pending reference of a
+       destination in cycle y
+     - the reference still counts as pending, and the request is refused
+   * - unicast decision for a queue with a pending reference
+     - placed after the reference as usual

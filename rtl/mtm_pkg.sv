@@ -8,6 +8,7 @@ package mtm_pkg;
   localparam int unsigned FixedBanks = 1;
   localparam int unsigned MaxFrameBytes = 28;
   localparam int unsigned MinFrameBytes = 4;
+  localparam int unsigned NumDescs = 8;
 `elsif MTM_BUILD_SMALL
   localparam int unsigned NumPorts = 8;
   localparam int unsigned NumBanks = 64;
@@ -15,6 +16,7 @@ package mtm_pkg;
   localparam int unsigned FixedBanks = 2;
   localparam int unsigned MaxFrameBytes = 1522;
   localparam int unsigned MinFrameBytes = 64;
+  localparam int unsigned NumDescs = 256;
 `else
   localparam int unsigned NumPorts = 16;
   localparam int unsigned NumBanks = 128;
@@ -22,6 +24,7 @@ package mtm_pkg;
   localparam int unsigned FixedBanks = 2;
   localparam int unsigned MaxFrameBytes = 1522;
   localparam int unsigned MinFrameBytes = 64;
+  localparam int unsigned NumDescs = 512;
 `endif
 
   // word and frame geometry
@@ -64,6 +67,20 @@ package mtm_pkg;
   localparam int unsigned ThresholdW = 10;
   localparam int unsigned ThresholdReset = 717;
 
+  // multicast ring
+  localparam int unsigned MaxRingBanks = NumPorts;
+  localparam int unsigned MaxRingWords = MaxRingBanks * BankWords;
+  localparam int unsigned RingVposW = $clog2(2 * MaxRingWords);
+  localparam int unsigned RingShift = $clog2(MaxRingBanks);
+  localparam int unsigned RingBankW = (MaxRingBanks > 1) ? RingShift : 1;
+  localparam int unsigned DescW = $clog2(NumDescs);
+  localparam int unsigned DescCountW = $clog2(NumDescs + 1);
+  localparam int unsigned RefLimit = SegWords;
+  localparam int unsigned RingLeadWords = 4;
+  localparam int unsigned RingBufWords = 16;
+  localparam int unsigned RefVposBits = 22;
+  localparam int unsigned RefDescBits = 9;
+
   // cut-through timing
   localparam int unsigned CtLatency = 11;
   localparam int unsigned CtStartAge = CtLatency - 2;
@@ -87,6 +104,17 @@ package mtm_pkg;
   typedef logic [SegCountW-1:0] seg_count_t;
   typedef logic [FixCountW-1:0] fix_count_t;
   typedef logic [ThresholdW-1:0] threshold_t;
+
+  typedef logic [RingVposW-1:0] ring_vpos_t;
+  typedef logic [RingBankW-1:0] ring_bank_t;
+  typedef logic [DescW-1:0] desc_t;
+  typedef logic [DescCountW-1:0] desc_count_t;
+
+  typedef enum logic [1:0] {
+    RingOff  = 2'd0,
+    RingHalf = 2'd1,
+    RingFull = 2'd2
+  } ring_size_e;
 
   typedef enum logic {
     ClassBestEffort = 1'b0,
@@ -144,11 +172,14 @@ package mtm_pkg;
     rsv_t     words;
   } be_rsv_req_t;
 
-  typedef enum logic [1:0] {
-    RsvOk        = 2'd0,
-    RsvQueueFull = 2'd1,
-    RsvPoolFull  = 2'd2,
-    RsvRingDrop  = 2'd3
+  // RsvRetry asks the ingress to request again, RsvDestDrop drops a multicast frame uncounted
+  typedef enum logic [2:0] {
+    RsvOk        = 3'd0,
+    RsvQueueFull = 3'd1,
+    RsvPoolFull  = 3'd2,
+    RsvRingDrop  = 3'd3,
+    RsvRetry     = 3'd4,
+    RsvDestDrop  = 3'd5
   } rsv_status_e;
 
   typedef struct packed {
@@ -217,6 +248,51 @@ package mtm_pkg;
   } be_read_evt_t;
 
   typedef struct packed {seg_count_t in_use;} pool_status_t;
+
+  // multicast reference word in a best-effort queue
+  typedef struct packed {
+    logic [RefDescBits-1:0] desc;
+    logic                   mcref;
+    logic [RefVposBits-1:0] vpos;
+  } ref_word_t;
+
+  // ring size change, register block to pool
+  typedef struct packed {
+    logic       valid;
+    ring_size_e size;
+  } ring_size_req_t;
+
+  typedef struct packed {
+    logic done;
+    logic error;
+  } ring_size_rsp_t;
+
+  // ring frame allocated by a multicast decision
+  typedef struct packed {
+    logic     valid;
+    rsv_t     words;
+    portmap_t dests;
+  } ring_alloc_t;
+
+  // egress finished a ring frame
+  typedef struct packed {
+    logic  valid;
+    desc_t desc;
+  } desc_clear_t;
+
+  typedef struct packed {
+    ring_size_e  size;
+    logic        change;
+    logic        empty;
+    ring_vpos_t  words;
+    desc_count_t descs;
+  } ring_status_t;
+
+  // ring bank offered to one egress in one cycle
+  typedef struct packed {
+    logic       valid;
+    ring_bank_t bank;
+  } ring_offer_t;
 
   // egress to gate
   typedef struct packed {
@@ -314,6 +390,57 @@ package mtm_pkg;
     return cmd;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ring geometry
+  function automatic int unsigned ring_banks(ring_size_e size);
+    unique case (size)
+      RingHalf: return MaxRingBanks / 2;
+      RingFull: return MaxRingBanks;
+      default:  return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned ring_words(ring_size_e size);
+    return ring_banks(size) * BankWords;
+  endfunction
+
+  function automatic logic ring_claims(ring_size_e size, seg_t seg);
+    return int'(seg) + ring_banks(size) / FixedBanks >= NumPoolSegs;
+  endfunction
+
+  function automatic bank_cmd_t ring_place(ring_size_e size, ring_vpos_t v);
+    bank_cmd_t cmd;
+    int unsigned shift;
+    shift = (size == RingHalf) ? RingShift - 1 : RingShift;
+    cmd.en = 1'b1;
+    cmd.bank = bank_t'(NumBanks - ring_banks(size) + (int'(v) & ((1 << shift) - 1)));
+    cmd.row = row_t'(int'(v) >> shift);
+    return cmd;
+  endfunction
+
+  // rotation phase counts cycles from the first cycle out of reset, modulo N
+  function automatic ring_offer_t ring_offer(ring_size_e size, port_t phase, port_t egress);
+    ring_offer_t offer;
+    int unsigned sum;
+    sum = (int'(phase) + int'(egress)) % NumPorts;
+    offer = '0;
+    if (size == RingFull) begin
+      offer.valid = 1'b1;
+      offer.bank  = ring_bank_t'(sum);
+    end else if (size == RingHalf) begin
+      offer.valid = (sum % 2) == 0;
+      offer.bank  = ring_bank_t'((sum / 2) % (MaxRingBanks / 2));
+    end
+    return offer;
+  endfunction
+
+  function automatic word_t ref_word(desc_t desc, ring_vpos_t v);
+    ref_word_t word;
+    word.desc = RefDescBits'(desc);
+    word.mcref = 1'b1;
+    word.vpos = RefVposBits'(v);
+    return word_t'(word);
+  endfunction
 
   // words reserved for a frame, header included
   function automatic rsv_t words_of(len_t len_bytes);
