@@ -3,44 +3,95 @@
 module mtm_pool
   import mtm_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    output logic                           free_valid_o,
-    output seg_t                           free_seg_o,
-    input  logic                           grant_i,
-    input  port_t                          grant_port_i,
-    input  logic                           link_set_i,
-    input  seg_t                           link_seg_i,
-    input  link_t                          link_i,
-    input  be_read_evt_t [   NumPorts-1:0] read_evt_i,
-    input  logic         [   NumPorts-1:0] idle_free_i,
-    input  seg_t         [   NumPorts-1:0] idle_seg_i,
-    output link_t        [NumPoolSegs-1:0] link_o,
-    output seg_count_t   [   NumPorts-1:0] held_o,
-    output pool_status_t                   status_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    output logic                             free_valid_o,
+    output seg_t                             free_seg_o,
+    input  logic                             grant_i,
+    input  port_t                            grant_port_i,
+    input  logic                             link_set_i,
+    input  seg_t                             link_seg_i,
+    input  link_t                            link_i,
+    input  be_read_evt_t   [   NumPorts-1:0] read_evt_i,
+    input  logic           [   NumPorts-1:0] idle_free_i,
+    input  seg_t           [   NumPorts-1:0] idle_seg_i,
+    output link_t          [NumPoolSegs-1:0] link_o,
+    output seg_count_t     [   NumPorts-1:0] held_o,
+    output pool_status_t                     status_o,
+    input  ring_size_req_t                   ring_size_req_i,
+    output ring_size_rsp_t                   ring_size_rsp_o,
+    output logic                             rsv_hold_o,
+    input  logic                             rsv_busy_i,
+    output ring_size_e                       ring_size_o,
+    output ring_vpos_t                       ring_rsv_o,
+    output ring_vpos_t                       ring_room_o,
+    output logic                             desc_free_o,
+    output desc_t                            desc_next_o,
+    input  ring_alloc_t                      ring_alloc_i,
+    input  portmap_t                         ref_return_i,
+    input  seg_t           [   NumPorts-1:0] ref_return_seg_i,
+    input  desc_clear_t    [   NumPorts-1:0] desc_clear_i,
+    output ring_status_t                     ring_status_o
 );
 
-  logic       [NumPoolSegs-1:0] owned_d;
-  logic       [NumPoolSegs-1:0] owned_q;
-  port_t      [NumPoolSegs-1:0] owner_d;
-  port_t      [NumPoolSegs-1:0] owner_q;
-  link_t      [NumPoolSegs-1:0] link_d;
-  link_t      [NumPoolSegs-1:0] link_q;
-  seg_count_t [   NumPorts-1:0] held_d;
-  seg_count_t [   NumPorts-1:0] held_q;
-  seg_count_t                   in_use_d;
-  seg_count_t                   in_use_q;
+  logic        [NumPoolSegs-1:0] owned_d;
+  logic        [NumPoolSegs-1:0] owned_q;
+  port_t       [NumPoolSegs-1:0] owner_d;
+  port_t       [NumPoolSegs-1:0] owner_q;
+  link_t       [NumPoolSegs-1:0] link_d;
+  link_t       [NumPoolSegs-1:0] link_q;
+  seg_count_t  [   NumPorts-1:0] held_d;
+  seg_count_t  [   NumPorts-1:0] held_q;
+  seg_count_t                    in_use_d;
+  seg_count_t                    in_use_q;
 
-  logic       [NumPoolSegs-1:0] released;
-  logic                         free_found;
-  seg_t                         free_seg;
+  logic        [NumPoolSegs-1:0] released;
+  logic        [NumPoolSegs-1:0] claimed;
+  logic        [NumPoolSegs-1:0] full_claim;
+  logic                          free_found;
+  seg_t                          free_seg;
 
-  // lowest free segment
+  // ring state
+  ring_size_e                    size_d;
+  ring_size_e                    size_q;
+  ring_vpos_t                    ring_rsv_d;
+  ring_vpos_t                    ring_rsv_q;
+  ring_vpos_t                    ring_release_d;
+  ring_vpos_t                    ring_release_q;
+  desc_t                         alloc_d;
+  desc_t                         alloc_q;
+  desc_t                         oldest_d;
+  desc_t                         oldest_q;
+  desc_count_t                   descs_d;
+  desc_count_t                   descs_q;
+  logic        [   NumDescs-1:0] bits_d         [NumPorts];
+  logic        [   NumDescs-1:0] bits_q         [NumPorts];
+  logic                          fresh_q;
+
+  ring_vpos_t                    occupancy;
+  ring_vpos_t                    room;
+  logic                          oldest_empty;
+  logic                          ring_free;
+  word_t                         frame_words;
+  logic                          words_read;
+  logic                          size_decide;
+  logic                          size_ok;
+  logic                          claim_free;
+
+  // segments the ring holds now, and those a ring of N banks would hold
+  always_comb begin
+    for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+      claimed[s]    = ring_claims(size_q, seg_t'(s));
+      full_claim[s] = ring_claims(RingFull, seg_t'(s));
+    end
+  end
+
+  // lowest free segment outside the ring
   always_comb begin
     free_found = 1'b0;
     free_seg   = '0;
     for (int unsigned s = 0; s < NumPoolSegs; s++) begin
-      if (!free_found && !owned_q[s]) begin
+      if (!free_found && !owned_q[s] && !claimed[s]) begin
         free_found = 1'b1;
         free_seg   = seg_t'(s);
       end
@@ -74,6 +125,13 @@ module mtm_pool
 
     if (link_set_i) begin
       link_d[link_seg_i] = link_i;
+    end
+
+    // a reference that meets an open segment end returns to the fixed segment
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (ref_return_i[p]) begin
+        link_d[ref_return_seg_i[p]] = '{set: 1'b1, ret: 1'b1, next: '0};
+      end
     end
 
     if (grant_i) begin
@@ -126,16 +184,165 @@ module mtm_pool
   assign held_o = held_q;
   assign status_o.in_use = in_use_q;
 
+  // ring room
+  assign occupancy = ring_rsv_q - ring_release_q;
+  assign room = ring_vpos_t'(ring_words(size_q)) - occupancy;
+
+  // oldest frame, freed once no destination is left in its bitmap
+  always_comb begin
+    oldest_empty = 1'b1;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (bits_q[p][oldest_q]) begin
+        oldest_empty = 1'b0;
+      end
+    end
+  end
+
+  assign ring_free  = (descs_q != '0) && oldest_empty && fresh_q;
+
+  // The words table is read at the next oldest index every cycle. A read of the row being
+  // allocated is skipped, because the macro has no collision logic, and read again a cycle later.
+  assign words_read = !(ring_alloc_i.valid && alloc_q == oldest_d);
+
+  mtm_sram_2p #(
+      .Depth(NumDescs),
+      .Width(WordBits)
+  ) u_words (
+      .clk_i    (clk_i),
+      .wr_en_i  (ring_alloc_i.valid),
+      .wr_addr_i(alloc_q),
+      .wr_data_i(WordBits'(ring_alloc_i.words)),
+      .rd_en_i  (words_read),
+      .rd_addr_i(oldest_d),
+      .rd_data_o(frame_words)
+  );
+
+  // descriptor bitmaps, one column per destination
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      bits_d[p] = bits_q[p];
+      if (desc_clear_i[p].valid) begin
+        bits_d[p][desc_clear_i[p].desc] = 1'b0;
+      end
+      if (ring_alloc_i.valid) begin
+        bits_d[p][alloc_q] = ring_alloc_i.dests[p];
+      end
+    end
+  end
+
+  // size change, decided when the reservation pipeline is empty
+  always_comb begin
+    claim_free = 1'b1;
+    for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+      if (ring_claims(ring_size_req_i.size, seg_t'(s)) && owned_q[s]) begin
+        claim_free = 1'b0;
+      end
+    end
+  end
+
+  assign size_decide = ring_size_req_i.valid && !rsv_busy_i;
+  assign size_ok = (ring_size_req_i.size == size_q) || ((descs_q == '0) && claim_free);
+
+  // ring positions and descriptors
+  always_comb begin
+    size_d = size_q;
+    ring_rsv_d = ring_rsv_q;
+    ring_release_d = ring_release_q;
+    alloc_d = alloc_q;
+    oldest_d = oldest_q;
+    descs_d = descs_q;
+
+    if (size_decide && size_ok) begin
+      size_d = ring_size_req_i.size;
+    end
+
+    if (ring_alloc_i.valid) begin
+      ring_rsv_d = ring_rsv_q + ring_vpos_t'(ring_alloc_i.words);
+      alloc_d = desc_t'(alloc_q + desc_t'(1));
+      descs_d = descs_d + desc_count_t'(1);
+    end
+
+    if (ring_free) begin
+      ring_release_d = ring_release_q + ring_vpos_t'(frame_words);
+      oldest_d = desc_t'(oldest_q + desc_t'(1));
+      descs_d = descs_d - desc_count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      size_q <= RingFull;
+      ring_rsv_q <= '0;
+      ring_release_q <= '0;
+      alloc_q <= '0;
+      oldest_q <= '0;
+      descs_q <= '0;
+      fresh_q <= 1'b0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        bits_q[p] <= '0;
+      end
+    end else begin
+      size_q <= size_d;
+      ring_rsv_q <= ring_rsv_d;
+      ring_release_q <= ring_release_d;
+      alloc_q <= alloc_d;
+      oldest_q <= oldest_d;
+      descs_q <= descs_d;
+      fresh_q <= words_read;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        bits_q[p] <= bits_d[p];
+      end
+    end
+  end
+
+  assign ring_size_rsp_o = '{done: size_decide, error: size_decide && !size_ok};
+  assign rsv_hold_o = ring_size_req_i.valid;
+  assign ring_size_o = size_q;
+  assign ring_rsv_o = ring_rsv_q;
+  assign ring_room_o = room;
+  assign desc_free_o = descs_q < desc_count_t'(NumDescs);
+  assign desc_next_o = alloc_q;
+
+  always_comb begin
+    ring_status_o.size   = size_q;
+    ring_status_o.empty  = descs_q == '0;
+    ring_status_o.change = (descs_q == '0) && ((owned_q & full_claim) == '0);
+    ring_status_o.words  = occupancy;
+    ring_status_o.descs  = descs_q;
+  end
+
   // assertions
   `MTM_ASSERT_KNOWN(FreeKnown, {free_valid_o, free_seg_o})
   `MTM_ASSERT_KNOWN(GrantKnown, grant_i)
   `MTM_ASSERT(GrantFree, grant_i |-> free_valid_o && !owned_q[free_seg_o])
+  `MTM_ASSERT(GrantOutsideRing, grant_i |-> !claimed[free_seg_o])
   `MTM_ASSERT(GrantNotReleased, grant_i |-> !released[free_seg_o])
   `MTM_ASSERT(LinkOwned, link_set_i |-> owned_q[link_seg_i] && owner_q[link_seg_i] == grant_port_i)
   `MTM_ASSERT(LinkOnce, link_set_i |-> !link_q[link_seg_i].set && link_i.set)
   `MTM_ASSERT(LinkNotReleased, link_set_i |-> !released[link_seg_i])
   `MTM_ASSERT(ReturnNotGranted, link_set_i && !link_i.ret |-> grant_i && link_i.next == free_seg_o)
   `MTM_ASSERT(InUseMatches, status_o.in_use == seg_count_t'($countones(owned_q)))
+  `MTM_ASSERT(RingSegmentsUnowned, (owned_q & claimed) == '0)
+
+  // ring checks
+  `MTM_ASSERT_KNOWN(RingAllocKnown, ring_alloc_i.valid)
+  `MTM_ASSERT_KNOWN(SizeRequestKnown, ring_size_req_i.valid)
+  `MTM_ASSERT(SizeRequestLegal,
+              ring_size_req_i.valid |-> ring_size_req_i.size != ring_size_e'(2'd3))
+  `MTM_ASSERT(SizeRequestHeld,
+              ring_size_req_i.valid && !ring_size_rsp_o.done |=> ring_size_req_i.valid && $stable
+              (ring_size_req_i.size))
+  `MTM_ASSERT(SizeDecidedEmpty, ring_size_rsp_o.done |-> !ring_alloc_i.valid && !grant_i)
+  `MTM_ASSERT(
+      AllocFits,
+      ring_alloc_i.valid |-> size_q != RingOff && desc_free_o && ring_alloc_i.words != '0 && ring_vpos_t'(ring_alloc_i.words) <= room && ring_alloc_i.dests != '0)
+  `MTM_ASSERT(OccupancyInRing, int'(occupancy) <= int'(ring_words(size_q)))
+  `MTM_ASSERT(DescsInRange, int'(descs_q) <= NumDescs)
+  `MTM_ASSERT(DescsMatchPointers, desc_t'(alloc_q - oldest_q) == desc_t'(descs_q))
+  `MTM_ASSERT(EmptyRingAtRelease, descs_q == '0 |-> occupancy == '0)
+  `MTM_ASSERT(FreeNeverWaitsForWords, descs_q != '0 && oldest_empty |-> fresh_q)
+  `MTM_ASSERT(FreedWordsInRing,
+              ring_free |-> frame_words != '0 && frame_words <= word_t'(occupancy))
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_check_port
     `MTM_ASSERT(ReadFreeOwned,
@@ -149,6 +356,15 @@ module mtm_pool
     `MTM_ASSERT(IdleFreeOpen, idle_free_i[p] |-> !link_q[idle_seg_i[p]].set)
     `MTM_ASSERT(HeldNeverNegative,
                 held_q[p] >= seg_count_t'(read_evt_i[p].seg_free) + seg_count_t'(idle_free_i[p]))
+    `MTM_ASSERT(RefReturnOwned,
+                ref_return_i[p] |->
+                owned_q[ref_return_seg_i[p]] && owner_q[ref_return_seg_i[p]] == port_t'(p) &&
+                !link_q[ref_return_seg_i[p]].set && !released[ref_return_seg_i[p]])
+    `MTM_ASSERT(RefReturnAlone,
+                ref_return_i[p] |-> !(link_set_i && link_seg_i == ref_return_seg_i[p]))
+    `MTM_ASSERT(ClearOfSetBit, desc_clear_i[p].valid |-> bits_q[p][desc_clear_i[p].desc])
+    `MTM_ASSERT(ClearNotAllocated,
+                desc_clear_i[p].valid && ring_alloc_i.valid |-> desc_clear_i[p].desc != alloc_q)
     for (genvar o = 0; o < p; o++) begin : gen_check_pair
       `MTM_ASSERT(OneReleasePerSeg,
                   !(read_evt_i[p].seg_free && read_evt_i[o].seg_free &&
@@ -169,5 +385,9 @@ module mtm_pool
     `MTM_ASSERT(HeldMatchesTable, held_q[p] == count)
   end
 `endif
+
+  `MTM_COVER(RingFrameFreed, ring_free)
+  `MTM_COVER(SizeRefused, ring_size_rsp_o.error)
+  `MTM_COVER(ReferenceReturn, |ref_return_i)
 
 endmodule

@@ -1,3 +1,4 @@
 rtl/mtm_pkg.sv
+rtl/mtm_sram_2p.sv
 rtl/mtm_pool.sv
 dv/unit/pool/tb_mtm_pool.sv

@@ -22,6 +22,21 @@ module tb_mtm_pool;
   seg_count_t   [N-1:0] held;
   pool_status_t         status;
 
+  ring_size_req_t       size_req;
+  ring_size_rsp_t       size_rsp;
+  logic                 hold;
+  logic                 busy;
+  ring_size_e           ring_size;
+  ring_vpos_t           ring_rsv;
+  ring_vpos_t           ring_room;
+  logic                 desc_free;
+  desc_t                desc_next;
+  ring_alloc_t          ring_alloc;
+  portmap_t             ref_return;
+  seg_t         [N-1:0] ref_return_seg;
+  desc_clear_t  [N-1:0] desc_clear;
+  ring_status_t         ring_status;
+
   mtm_pool dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -37,7 +52,21 @@ module tb_mtm_pool;
       .idle_seg_i  (idle_seg),
       .link_o      (link),
       .held_o      (held),
-      .status_o    (status)
+      .status_o    (status),
+      .ring_size_req_i (size_req),
+      .ring_size_rsp_o (size_rsp),
+      .rsv_hold_o      (hold),
+      .rsv_busy_i      (busy),
+      .ring_size_o     (ring_size),
+      .ring_rsv_o      (ring_rsv),
+      .ring_room_o     (ring_room),
+      .desc_free_o     (desc_free),
+      .desc_next_o     (desc_next),
+      .ring_alloc_i    (ring_alloc),
+      .ref_return_i    (ref_return),
+      .ref_return_seg_i(ref_return_seg),
+      .desc_clear_i    (desc_clear),
+      .ring_status_o   (ring_status)
   );
 
   initial clk = 1'b0;
@@ -57,12 +86,75 @@ module tb_mtm_pool;
   int     n_multi_release;
   int     n_full;
 
+  // ring model, from the Multicast ring and Ring size sections of the specification
+  localparam int D = NumDescs;
+  localparam int VposRange = 1 << RingVposW;
+  ring_size_e size_m;
+  int         rsv_m;
+  int         release_m;
+  int         alloc_m;
+  int         oldest_m;
+  int         live_m;
+  int         desc_words_m [D];
+  portmap_t   desc_bits_m  [D];
+  bit         take_m;
+  bit         check_m;
+  int         ack_pct;
+  int         alloc_pct;
+  int         clear_pct;
+  int         size_pct;
+  int         max_words;
+
+  int n_alloc;
+  int n_clear;
+  int n_free;
+  int n_ref_return;
+  int n_size_ok;
+  int n_size_refused;
+  int n_size_change;
+  int n_ring_full;
+  int n_desc_full;
+  int n_claim_grant;
+
+  function automatic int banks_of(ring_size_e size);
+    case (size)
+      RingHalf: return N / 2;
+      RingFull: return N;
+      default:  return 0;
+    endcase
+  endfunction
+
+  function automatic bit claims(ring_size_e size, int seg);
+    return seg >= S - banks_of(size) / FixedBanks;
+  endfunction
+
+  function automatic int occupancy_m();
+    return (rsv_m - release_m + VposRange) % VposRange;
+  endfunction
+
+  function automatic int room_m();
+    return banks_of(size_m) * BankWords - occupancy_m();
+  endfunction
+
+  function automatic bit change_m();
+    if (live_m != 0) return 0;
+    for (int s = 0; s < S; s++) if (claims(RingFull, s) && owner_m[s] >= 0) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit size_taken(ring_size_e size);
+    if (size == size_m) return 1;
+    if (live_m != 0) return 0;
+    for (int s = 0; s < S; s++) if (claims(size, s) && owner_m[s] >= 0) return 0;
+    return 1;
+  endfunction
+
   function automatic void fail(string what);
     $fatal(1, "cycle %0d: %s", cycle, what);
   endfunction
 
   function automatic int lowest_free();
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0) return s;
+    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !claims(size_m, s)) return s;
     return -1;
   endfunction
 
@@ -79,13 +171,8 @@ module tb_mtm_pool;
     return found;
   endfunction
 
-  task automatic run_cycle(int grant_pct, int release_pct);
-    logic [S-1:0] taken = '0;
-    int lowest = lowest_free();
-    int port = $urandom_range(N - 1);
-    int released = 0;
-
-    // outputs from the state before this cycle
+  task automatic check_outputs(int lowest);
+    int in_use = 0;
     if (free_valid !== (lowest >= 0)) fail("free_valid");
     if (lowest >= 0 && free_seg !== seg_t'(lowest))
       fail($sformatf("free_seg %0d, model %0d", free_seg, lowest));
@@ -96,20 +183,93 @@ module tb_mtm_pool;
       if (held[p] !== seg_count_t'(held_m[p]))
         fail($sformatf("held[%0d] %0d, model %0d", p, held[p], held_m[p]));
     end
-    begin
-      int in_use = 0;
-      for (int s = 0; s < S; s++) if (owner_m[s] >= 0) in_use++;
-      if (status.in_use !== seg_count_t'(in_use)) fail("in_use");
-      if (in_use == S) n_full++;
-    end
+    for (int s = 0; s < S; s++) if (owner_m[s] >= 0) in_use++;
+    if (status.in_use !== seg_count_t'(in_use)) fail("in_use");
+    if (lowest < 0) n_full++;
 
-    // one decision: a grant, a link, or a grant with the link that leads to it
+    if (ring_size !== size_m) fail($sformatf("ring_size %0d, model %0d", ring_size, size_m));
+    if (ring_rsv !== ring_vpos_t'(rsv_m)) fail("ring_rsv");
+    if (ring_room !== ring_vpos_t'(room_m()))
+      fail($sformatf("ring_room %0d, model %0d", ring_room, room_m()));
+    if (desc_free !== (live_m < D)) fail("desc_free");
+    if (desc_next !== desc_t'(alloc_m)) fail("desc_next");
+    if (ring_status.size !== size_m || ring_status.empty !== (live_m == 0) ||
+        ring_status.change !== change_m() || ring_status.words !== ring_vpos_t'(occupancy_m()) ||
+        ring_status.descs !== desc_count_t'(live_m))
+      fail($sformatf("ring_status %p, model live %0d words %0d change %0d", ring_status, live_m,
+                     occupancy_m(), change_m()));
+  endtask
+
+  // a live descriptor that still holds bit p, oldest first with some probability, -1 if none
+  function automatic int pick_desc(int p);
+    int found = -1;
+    int seen = 0;
+    for (int k = 0; k < live_m; k++) begin
+      int d = (oldest_m + k) % D;
+      if (desc_bits_m[d][p]) begin
+        if (found < 0 && $urandom_range(3) == 0) return d;
+        seen++;
+        if ($urandom_range(seen - 1) == 0) found = d;
+      end
+    end
+    return found;
+  endfunction
+
+  task automatic run_cycle(int grant_pct, int release_pct);
+    logic [S-1:0] taken = '0;
+    int lowest = lowest_free();
+    int port = $urandom_range(N - 1);
+    int released = 0;
+    bit decide;
+    bit ring_decision;
+    bit size_decide;
+    bit size_ok;
+    bit free_now;
+    bit ack;
+
+    check_outputs(lowest);
+
+    // reservation pipeline: a decision only for a request in its last stage
+    busy = take_m || check_m;
+    decide = check_m;
+    ack = !size_req.valid && $urandom_range(99) < ack_pct;
+    if (hold !== size_req.valid) fail("hold");
+
+    // size change decided in a cycle with an empty pipeline
+    size_decide = size_req.valid && !busy;
+    size_ok = size_taken(size_req.size);
+
+    // one decision: unicast grant and link, or a multicast allocation with reference returns
     grant = 1'b0;
     grant_port = port_t'(port);
     link_set = 1'b0;
     link_seg = '0;
     link_value = '0;
-    if ($urandom_range(99) < grant_pct) begin
+    ring_alloc = '0;
+    ref_return = '0;
+    ref_return_seg = '0;
+    ring_decision = decide && $urandom_range(99) < alloc_pct;
+    if (ring_decision) begin
+      int words = $urandom_range(1, max_words);
+      if (room_m() < words) n_ring_full++;
+      if (live_m == D) n_desc_full++;
+      if (size_m != RingOff && live_m < D && words <= room_m()) begin
+        ring_alloc.valid = 1'b1;
+        ring_alloc.words = rsv_t'(words);
+        ring_alloc.dests = portmap_t'($urandom);
+        if (ring_alloc.dests == '0) ring_alloc.dests[port] = 1'b1;
+      end
+      for (int p = 0; p < N; p++) begin
+        if ($urandom_range(99) < 10) begin
+          int from = pick_owned(p, 0, taken);
+          if (from >= 0) begin
+            ref_return[p] = 1'b1;
+            ref_return_seg[p] = seg_t'(from);
+            taken[from] = 1'b1;
+          end
+        end
+      end
+    end else if (decide && $urandom_range(99) < grant_pct) begin
       int from = pick_owned(port, 0, taken);
       bit with_link = from >= 0 && $urandom_range(1) == 0;
       bit to_fixed = from >= 0 && $urandom_range(2) == 0;
@@ -154,11 +314,62 @@ module tb_mtm_pool;
       read_evt[p].fixed_release = fix_count_t'($urandom);
     end
 
+    // descriptor bits cleared by the egress ports
+    desc_clear = '0;
+    for (int p = 0; p < N; p++) begin
+      if ($urandom_range(99) < clear_pct) begin
+        int d = pick_desc(p);
+        if (d >= 0) begin
+          desc_clear[p].valid = 1'b1;
+          desc_clear[p].desc  = desc_t'(d);
+        end
+      end
+    end
+
+    #1;
+    if (size_rsp.done !== size_decide) fail("size response timing");
+    if (size_decide && size_rsp.error !== !size_ok)
+      fail($sformatf("size %0d from %0d: error %0d, model %0d", size_req.size, size_m,
+                     size_rsp.error, !size_ok));
+
     @(posedge clk);
     #1;
     cycle++;
 
-    // model update
+    // model update, in the order of the specification: the oldest frame is freed from the
+    // bitmaps before this cycle's clears and allocation
+    free_now = live_m > 0 && desc_bits_m[oldest_m] == '0;
+    if (free_now) begin
+      release_m = (release_m + desc_words_m[oldest_m]) % VposRange;
+      oldest_m = (oldest_m + 1) % D;
+      live_m--;
+      n_free++;
+    end
+    for (int p = 0; p < N; p++) begin
+      if (desc_clear[p].valid) begin
+        desc_bits_m[desc_clear[p].desc][p] = 1'b0;
+        n_clear++;
+      end
+    end
+    if (ring_alloc.valid) begin
+      desc_words_m[alloc_m] = ring_alloc.words;
+      desc_bits_m[alloc_m] = ring_alloc.dests;
+      alloc_m = (alloc_m + 1) % D;
+      rsv_m = (rsv_m + ring_alloc.words) % VposRange;
+      live_m++;
+      n_alloc++;
+    end
+    if (size_decide) begin
+      if (size_ok) begin
+        if (size_req.size != size_m) n_size_change++;
+        size_m = size_req.size;
+        n_size_ok++;
+      end else begin
+        n_size_refused++;
+      end
+      size_req = '0;
+    end
+
     for (int p = 0; p < N; p++) begin
       if (read_evt[p].seg_free) begin
         owner_m[read_evt[p].seg] = -1;
@@ -174,6 +385,10 @@ module tb_mtm_pool;
         n_idle_free++;
         released++;
       end
+      if (ref_return[p]) begin
+        link_m[ref_return_seg[p]] = '{set: 1'b1, ret: 1'b1, next: '0};
+        n_ref_return++;
+      end
     end
     if (released > 1) n_multi_release++;
     if (link_set) begin
@@ -186,7 +401,27 @@ module tb_mtm_pool;
       link_m[lowest]  = '0;
       held_m[port]++;
       n_grant++;
+      if (claims(RingFull, lowest)) n_claim_grant++;
     end
+
+    check_m = take_m;
+    take_m  = ack;
+
+    // a new size request now and then, held until its response
+    if (!size_req.valid && $urandom_range(999) < size_pct) begin
+      size_req.valid = 1'b1;
+      size_req.size  = ring_size_e'($urandom_range(2));
+    end
+  endtask
+
+  task automatic phase_cycles(int count, int grant_pct, int release_pct, int ack, int alloc,
+                              int clear, int size);
+    ack_pct = ack;
+    alloc_pct = alloc;
+    clear_pct = clear;
+    size_pct = size;
+    max_words = (alloc > 80) ? 8 : MaxFrameWords;
+    repeat (count) run_cycle(grant_pct, release_pct);
   endtask
 
   initial begin
@@ -200,22 +435,41 @@ module tb_mtm_pool;
     read_evt = '0;
     idle_free = '0;
     idle_seg = '0;
+    size_req = '0;
+    busy = 1'b0;
+    ring_alloc = '0;
+    ref_return = '0;
+    ref_return_seg = '0;
+    desc_clear = '0;
     cycle = 0;
     for (int s = 0; s < S; s++) begin
       owner_m[s] = -1;
       link_m[s]  = '0;
     end
     for (int p = 0; p < N; p++) held_m[p] = 0;
+    size_m = RingFull;
+    rsv_m = 0;
+    release_m = 0;
+    alloc_m = 0;
+    oldest_m = 0;
+    live_m = 0;
+    take_m = 0;
+    check_m = 0;
+    for (int d = 0; d < D; d++) desc_bits_m[d] = '0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
 
-    // phases that fill, hold and drain the pool
+    // phases that fill, hold and drain the pool and the ring, and change the ring size
     for (int phase = 0; phase < Cycles / 1000; phase++) begin
-      case (phase % 4)
-        1: repeat (1000) run_cycle(100, 0);
-        3: repeat (1000) run_cycle(50, 40);
-        default: repeat (1000) run_cycle(50, 10);
+      case (phase % 8)
+        1: phase_cycles(1000, 100, 0, 90, 30, 5, 0);
+        3: phase_cycles(1000, 50, 40, 90, 20, 40, 0);
+        5: phase_cycles(1000, 0, 60, 50, 0, 60, 20);
+        6: phase_cycles(1000, 30, 30, 70, 60, 2, 5);
+        4: phase_cycles(1000, 30, 10, 95, 90, 1, 0);
+        7: phase_cycles(1000, 10, 40, 60, 0, 50, 50);
+        default: phase_cycles(1000, 50, 10, 80, 20, 15, 2);
       endcase
     end
 
@@ -223,9 +477,17 @@ module tb_mtm_pool;
              n_link_return);
     $display("releases %0d read %0d idle, %0d cycles with several, %0d cycles full", n_seg_free,
              n_idle_free, n_multi_release, n_full);
+    $display("ring frames %0d freed %0d bit clears %0d reference returns %0d", n_alloc, n_free,
+             n_clear, n_ref_return);
+    $display("size writes %0d taken (%0d changes) %0d refused, ring full %0d, descriptors full %0d",
+             n_size_ok, n_size_change, n_size_refused, n_ring_full, n_desc_full);
+    $display("grants of segments a full ring claims %0d", n_claim_grant);
     if (!(n_grant > 10000 && n_link_next > 1000 && n_link_return > 1000 && n_idle_free > 1000 &&
           n_multi_release > 1000 && n_full > 1000))
       fail("coverage");
+    if (!(n_alloc > 10000 && n_free > 10000 && n_ref_return > 1000 && n_size_change > 20 &&
+          n_size_refused > 20 && n_ring_full > 100 && n_desc_full > 100 && n_claim_grant > 10))
+      fail("ring coverage");
     $display("PASS");
     $finish;
   end
