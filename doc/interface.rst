@@ -556,15 +556,15 @@ A reference is one word in a best-effort queue:
 Reservation of a multicast frame
 """"""""""""""""""""""""""""""""
 
-A multicast request passes through the best-effort pipeline like any other
-request and is decided in one cycle y. The first of these rules that applies
-decides it:
+A multicast request is acknowledged in cycle a only when none of the queues
+named by its destination bits holds a pending reference in cycle a and no
+multicast request in the pipeline in cycle a names any of them. Otherwise the
+round robin passes over the request in that cycle as if the port had no
+request, and the request waits for the port's next turn, so it never holds the
+pipeline. An acknowledged multicast request is decided in cycle y = a + 2, by
+the first of these rules that applies:
 
 #. The ring is off: the frame is dropped and counted (ring_drop).
-#. A queue named by a destination bit holds a pending reference in cycle y:
-   the request is refused. Nothing changes and nothing is counted. The
-   ingress keeps the frame and requests again, and the request competes in
-   the round robin like a new one, so it never holds the pipeline.
 #. No descriptor is free, or the frame has no room in the ring: the frame is
    dropped and counted (ring_drop).
 #. Otherwise each destination d of the frame is accepted when, in cycle y,
@@ -1522,8 +1522,9 @@ Same-cycle outcomes
    * - ring release and a multicast decision in one cycle
      - the decision uses the release position and descriptors in use before
        the release
-   * - multicast decision in cycle y and the write of a pending reference of a
-       destination in cycle y
-     - the reference still counts as pending, and the request is refused
+   * - multicast request and the write of a pending reference of one of its
+       destinations in cycle a
+     - the reference still counts as pending, and the request is not
+       acknowledged in cycle a
    * - unicast decision for a queue with a pending reference
      - placed after the reference as usual

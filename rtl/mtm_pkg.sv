@@ -172,14 +172,13 @@ package mtm_pkg;
     rsv_t     words;
   } be_rsv_req_t;
 
-  // RsvRetry asks the ingress to request again, RsvDestDrop drops a multicast frame uncounted
+  // RsvDestDrop drops a multicast frame that no destination accepted, counted at the egress ports
   typedef enum logic [2:0] {
     RsvOk        = 3'd0,
     RsvQueueFull = 3'd1,
     RsvPoolFull  = 3'd2,
     RsvRingDrop  = 3'd3,
-    RsvRetry     = 3'd4,
-    RsvDestDrop  = 3'd5
+    RsvDestDrop  = 3'd4
   } rsv_status_e;
 
   typedef struct packed {
