@@ -4,7 +4,7 @@ package mtm_tb_pkg;
 
   // counter indices
   localparam int IngCounters = 14;
-  localparam int EgrCounters = 5;
+  localparam int EgrCounters = 6;
 
   localparam int CntResetDiscard = 0;
   localparam int CntTruncated = 1;
@@ -26,12 +26,17 @@ package mtm_tb_pkg;
   localparam int CntCtSkipped = 2;
   localparam int CntCtErrored = 3;
   localparam int CntFrameOut = 4;
+  localparam int CntMcDrop = 5;
 
   // register map
   localparam int unsigned RegId = 'h0000;
   localparam int unsigned RegBuild = 'h0004;
   localparam int unsigned RegIngressEn = 'h0008;
   localparam int unsigned RegEgressEn = 'h000C;
+  localparam int unsigned RegRingCfg = 'h001C;
+  localparam int unsigned RegRingStatus = 'h0020;
+  localparam int unsigned RegRingWatermark = 'h0024;
+  localparam int unsigned RegDescWatermark = 'h0028;
   localparam int unsigned RegStream = 'h0100;
   localparam int unsigned RegIngCounter = 'h1000;
   localparam int unsigned RegEgrCounter = 'h1040;
@@ -82,6 +87,7 @@ package mtm_tb_pkg;
       CntUnderrun: return "underrun";
       CntCtSkipped: return "ct_skipped";
       CntCtErrored: return "ct_errored";
+      CntMcDrop: return "mc_drop";
       default: return "frame_out";
     endcase
   endfunction
@@ -91,6 +97,7 @@ package mtm_tb_pkg;
   endfunction
 
   typedef class mtm_ref_model;
+  typedef class mtm_mc_frame;
 
   class mtm_log;
     static int errors = 0;
@@ -638,19 +645,51 @@ package mtm_tb_pkg;
     bit must_place;
     bit must_drop;
     int drop_causes = 3;
+    mtm_mc_frame mc;
+    int round = -1;
 
     function string describe();
       return $sformatf(
-          "frame %0d %0d->%0d %0s stream %0d len %0d first beat %0d%0s",
+          "frame %0d %0d->%0d %0s%0s stream %0d len %0d first beat %0d%0s",
           id,
           src,
           dst,
           cls ? "sched" : "be",
+          (mc != null) ? " multicast" : "",
           stream,
           in_len,
           first_cycle,
           errored ? " errored" : ""
       );
+    endfunction
+  endclass
+
+  // ring sizes and their bank counts
+  localparam int RingSizeOff = 0;
+  localparam int RingSizeHalf = 1;
+  localparam int RingSizeFull = 2;
+  localparam int RingWatermarkMask = 'h3FFF;
+  localparam int DescWatermarkMask = 'h3FF;
+
+  function automatic int ring_banks_of(int size);
+    return (size == RingSizeFull) ? NumPorts : (size == RingSizeHalf) ? NumPorts / 2 : 0;
+  endfunction
+
+  // A multicast frame that passed the ingress checks, with one expected copy per destination.
+  // The frame is either dropped whole (ring_drop or staging_full at its source), or every
+  // destination is either sent a copy or counted in mc_drop at that destination.
+  class mtm_mc_frame;
+    int unsigned id;
+    int src;
+    portmap_t dest;
+    int words;
+    longint last_cycle;
+    mtm_expect copies[NumPorts];
+    portmap_t sent;
+    portmap_t resolved;
+
+    function int dest_count();
+      return $countones(dest);
     endfunction
   endclass
 
@@ -732,10 +771,12 @@ package mtm_tb_pkg;
     mtm_pool_frame frames[$];
     mtm_pool_frame unresolved[$];
     longint last_end;
+    int refs_open;
 
     function new(int index);
       this.index = index;
       last_end = -100000;
+      refs_open = 0;
       restart();
     endfunction
 
@@ -808,7 +849,7 @@ package mtm_tb_pkg;
     endfunction
 
     function bit idle_certain(longint t);
-      return in_pool && drained() && last_end + IdleSlack <= t;
+      return in_pool && drained() && refs_open == 0 && last_end + IdleSlack <= t;
     endfunction
 
     function void idle_return();
@@ -821,7 +862,7 @@ package mtm_tb_pkg;
     function int held_max(longint t);
       int bound;
       if (!known) begin
-        if (unresolved.size() == 0 && last_end + IdleSlack <= t) return 0;
+        if (unresolved.size() == 0 && refs_open == 0 && last_end + IdleSlack <= t) return 0;
         bound = unresolved.size() + 2;
         return (bound > PoolSegs) ? PoolSegs : bound;
       end
@@ -914,6 +955,7 @@ package mtm_tb_pkg;
 
     // the exact rules are checked only where the decision windows hold, see the tests
     bit strict = 1;
+    int segs_avail;
     int status_low;
     int status_high;
     int decided;
@@ -937,6 +979,7 @@ package mtm_tb_pkg;
         quiet_since[p] = 0;
       end
       egress_en = '1;
+      segs_avail = PoolSegs - ring_banks_of(RingSizeFull) / FixedBanks;
       cfg_time.delete();
       cfg_enable.delete();
       cfg_threshold.delete();
@@ -969,6 +1012,23 @@ package mtm_tb_pkg;
 
     function void clear_counts();
       enabled_since_clear = 0;
+    endfunction
+
+    // the ring claims the highest segments, which detours never get
+    function void ring_size(int size);
+      segs_avail = PoolSegs - ring_banks_of(size) / FixedBanks;
+    endfunction
+
+    // A reference takes one word of its queue outside the placement model, so the queue is
+    // no longer known until its references are resolved and it has drained.
+    function void reference(int queue);
+      queues[queue].forget();
+      queues[queue].refs_open++;
+    endfunction
+
+    function void reference_done(int queue, longint end_cycle);
+      if (queues[queue].refs_open > 0) queues[queue].refs_open--;
+      if (end_cycle > queues[queue].last_end) queues[queue].last_end = end_cycle;
     endfunction
 
     function void stage(mtm_expect e, longint last_cycle);
@@ -1064,7 +1124,8 @@ package mtm_tb_pkg;
         if (staged[i].ready > f.deadline) break;
         if (staged[i].queue == f.queue && staged[i].src != f.src) ambiguous = 1;
       end
-      if (!q.known && q.unresolved.size() == 0 && q.last_end + IdleSlack <= f.ready && !ambiguous)
+      if (!q.known && q.unresolved.size() == 0 && q.refs_open == 0 &&
+          q.last_end + IdleSlack <= f.ready && !ambiguous)
         q.restart();
       recent.push_back(f);
       if (!strict || !q.known || ambiguous) begin
@@ -1110,8 +1171,8 @@ package mtm_tb_pkg;
           held = q.held(boundary[b]);
           fixed_free = SegWords - (q.fixed_count - q.fixed_released(boundary[b]));
           records = q.records(boundary[b]);
-          free_low = PoolSegs - held - others_max - pending;
-          free_high = PoolSegs - held - others_min + granted;
+          free_low = segs_avail - held - others_max - pending;
+          free_high = segs_avail - held - others_min + granted;
           outcomes |= decide(q.in_pool, q.offset, f.words, cfg_enable[c], cfg_threshold[c],
                              occupancy, SegWords * (1 + held), fixed_free, records, free_low > 0);
           outcomes |= decide(q.in_pool, q.offset, f.words, cfg_enable[c], cfg_threshold[c],
@@ -1119,8 +1180,8 @@ package mtm_tb_pkg;
         end
         // the queue may have gone back to its fixed segment in the window
         if (idle_maybe) begin
-          free_low = PoolSegs - others_max - pending;
-          free_high = PoolSegs - others_min + granted;
+          free_low = segs_avail - others_max - pending;
+          free_high = segs_avail - others_min + granted;
           outcomes |= decide(0, 0, f.words, cfg_enable[c], cfg_threshold[c], 0, SegWords, SegWords,
                              0, free_low > 0);
           outcomes |= decide(0, 0, f.words, cfg_enable[c], cfg_threshold[c], 0, SegWords, SegWords,
@@ -1211,7 +1272,7 @@ package mtm_tb_pkg;
         low--;
       foreach (staged[i]) if (staged[i].ready <= t) high++;
       if (low < 0) low = 0;
-      if (high > PoolSegs) high = PoolSegs;
+      if (high > segs_avail) high = segs_avail;
       if (value < low || value > high)
         mtm_log::error($sformatf("POOL_STATUS shows %0d segments in use, the model allows %0d to %0d",
                                  value, low, high));
@@ -1254,6 +1315,21 @@ package mtm_tb_pkg;
     bit be_full_allowed;
     bit check_latency;
     int ing_last[NumPorts][IngCounters];
+
+    // multicast frames, their copies by identifier and destination, and per-destination
+    // directives of the tests
+    int ring_size;
+    mtm_mc_frame mc_by_id[int unsigned];
+    mtm_mc_frame mc_all[$];
+    mtm_expect by_copy[longint];
+    portmap_t mc_deliver[int unsigned];
+    portmap_t mc_skip[int unsigned];
+    bit mc_loss_allowed;
+
+    // frames of one round are reserved before any frame of the next one ends at its ingress,
+    // so each egress must send the rounds in order
+    int round_now = -1;
+    int last_round[NumPorts];
     int egr_last[NumPorts][EgrCounters];
 
     function new();
@@ -1266,6 +1342,7 @@ package mtm_tb_pkg;
       ingress_en = '1;
       egress_en  = '1;
       pool_cfg   = PoolCfgReset;
+      ring_size  = RingSizeFull;
       foreach (stream_en[s]) begin
         stream_en[s]  = 0;
         stream_len[s] = 0;
@@ -1286,6 +1363,79 @@ package mtm_tb_pkg;
       all.delete();
       pending = 0;
       pool.clear_counts();
+      mc_by_id.delete();
+      mc_all.delete();
+      by_copy.delete();
+      foreach (last_round[p]) last_round[p] = -1;
+    endfunction
+
+    function void set_ring_size(int size);
+      ring_size = size;
+      pool.ring_size(size);
+    endfunction
+
+    static function longint copy_key(int unsigned id, int port);
+      return longint'(id) * 64 + port;
+    endfunction
+
+    // one expected copy for every destination of a multicast frame
+    function void add_multicast(mtm_expect e, portmap_t dest);
+      mtm_mc_frame f;
+      mtm_expect c;
+      int unsigned id;
+      id = (e.data.size() >= 6) ? frame_id_bytes(e.data) : 0;
+      if (id == 0 || by_id.exists(id) || mc_by_id.exists(id)) begin
+        mtm_log::error($sformatf("stimulus frame without a unique identifier: %0s", e.describe()));
+        return;
+      end
+      f = new();
+      f.id = id;
+      f.src = e.src;
+      f.dest = dest;
+      f.words = (e.in_len + WordBytes - 1) / WordBytes + 1;
+      f.last_cycle = e.last_cycle;
+      mc_by_id[id] = f;
+      mc_all.push_back(f);
+      for (int d = 0; d < NumPorts; d++) begin
+        if (!dest[d]) continue;
+        c = new();
+        c.id = id;
+        c.src = e.src;
+        c.dst = d;
+        c.cls = 0;
+        c.stream = -1;
+        c.first_cycle = e.first_cycle;
+        c.second_cycle = e.second_cycle;
+        c.last_cycle = e.last_cycle;
+        c.itime = e.itime;
+        c.in_len = e.in_len;
+        c.data = e.data;
+        c.round = round_now;
+        c.mc = f;
+        c.may_drop = !no_loss || mc_loss_allowed || ring_size == RingSizeOff || !egress_en[d];
+        if (mc_deliver.exists(id) && mc_deliver[id][d]) begin
+          c.directive = MustDeliver;
+          c.may_drop  = 0;
+        end
+        if (mc_skip.exists(id) && mc_skip[id][d]) begin
+          c.directive = MustSkip;
+          c.may_drop  = 1;
+        end
+        f.copies[d] = c;
+        by_copy[copy_key(id, d)] = c;
+        flows[flow_key(c.src, d, 1'b0)].push_back(c);
+        all.push_back(c);
+        pending++;
+        pool.reference(d);
+      end
+
+      for (int i = parked.size() - 1; i >= 0; i--) begin
+        if (frame_id(parked[i].words) == id && by_copy.exists(copy_key(id, parked[i].port))) begin
+          mtm_egress_frame frame = parked[i];
+          parked.delete(i);
+          check(frame, by_copy[copy_key(id, frame.port)]);
+        end
+      end
     endfunction
 
     // frames in flight are lost, counters and registers return to reset values
@@ -1376,9 +1526,15 @@ package mtm_tb_pkg;
         else if (length < MinFrameBytes) ing_count[p][CntRunt]++;
         else if (!keep_ok) ing_count[p][CntBadTkeep]++;
         else if (obs.fcs_error) ing_count[p][CntFcsError]++;
-        else if (dest_count > 1) multicast[p]++;
-        else begin
+        else if (dest_count > 1) begin
+          multicast[p]++;
+          for (int k = 0; k < beats; k++)
+          for (int b = 0; b < WordBytes; b++)
+          if (k < beats - 1 || obs.keeps[k][b]) e.data.push_back(obs.words[k][8*b+:8]);
+          add_multicast(e, obs.user.dest);
+        end else begin
           e.may_drop = !no_loss || be_full_allowed;
+          e.round = round_now;
           for (int k = 0; k < beats; k++)
           for (int b = 0; b < WordBytes; b++)
           if (k < beats - 1 || obs.keeps[k][b]) e.data.push_back(obs.words[k][8*b+:8]);
@@ -1454,11 +1610,26 @@ package mtm_tb_pkg;
       int unsigned id;
       frames_out[frame.port]++;
       id = frame_id(frame.words);
+      if (by_copy.exists(copy_key(id, frame.port))) begin
+        check(frame, by_copy[copy_key(id, frame.port)]);
+        return;
+      end
+      if (mc_by_id.exists(id)) begin
+        mtm_log::error($sformatf("multicast frame %0d from port %0d left on port %0d, outside its destinations %b",
+                                 id, mc_by_id[id].src, frame.port, mc_by_id[id].dest));
+        return;
+      end
       if (!by_id.exists(id)) begin
         parked.push_back(frame);
         return;
       end
       check(frame, by_id[id]);
+    endfunction
+
+    function void copy_resolved(mtm_expect e, longint end_cycle);
+      e.mc.resolved[e.dst] = 1;
+      if (e.delivered) e.mc.sent[e.dst] = 1;
+      pool.reference_done(e.dst, end_cycle);
     endfunction
 
     function void check(mtm_egress_frame frame, mtm_expect e);
@@ -1490,6 +1661,7 @@ package mtm_tb_pkg;
         mtm_expect gone = flows[key].pop_front();
         gone.missing = 1;
         pending--;
+        if (gone.mc != null) copy_resolved(gone, -1);
         if (!gone.may_drop && !gone.may_skip)
           mtm_log::error($sformatf(
                          "%0s is missing, %0s arrived behind it", gone.describe(), e.describe()));
@@ -1499,6 +1671,14 @@ package mtm_tb_pkg;
       pending--;
       e.first_valid = frame.first_valid;
       e.latency = frame.first_valid - e.first_cycle;
+
+      // rounds at one egress
+      if (!e.cls && e.round >= 0) begin
+        if (e.round < last_round[e.dst])
+          mtm_log::error($sformatf("%0s of round %0d left after a frame of round %0d", e.describe(),
+                                   e.round, last_round[e.dst]));
+        else last_round[e.dst] = e.round;
+      end
 
       if (e.directive == MustSkip)
         mtm_log::error($sformatf("%0s should have been skipped but was sent", e.describe()));
@@ -1560,7 +1740,8 @@ package mtm_tb_pkg;
                        ));
       if (e.cls && e.ingress_error) errored_sched_out[e.dst]++;
       e.data.delete();
-      pool.deliver(e.id, frame.end_cycle);
+      if (e.mc != null) copy_resolved(e, frame.end_cycle);
+      else pool.deliver(e.id, frame.end_cycle);
     endfunction
 
     // at the end of a test, with every counter read over APB
@@ -1578,6 +1759,16 @@ package mtm_tb_pkg;
       int place_missing[NumPorts];
       int pool_only[NumPorts];
       int be_only[NumPorts];
+      int mc_none[NumPorts];
+      int none_sizes[NumPorts][$];
+      int copies_missing[NumPorts];
+      int copies_none[NumPorts];
+      int whole;
+      int nodest[NumPorts];
+      int mc_low;
+      int mc_high;
+      int mc_counted;
+      int mc_missing;
 
       pool.flush();
       foreach (missing_be[p]) begin
@@ -1588,6 +1779,10 @@ package mtm_tb_pkg;
         missing_sched[p] = 0;
         missing_sched_err_src[p] = 0;
         missing_sched_err_dst[p] = 0;
+        mc_none[p] = 0;
+        copies_missing[p] = 0;
+        copies_none[p] = 0;
+        nodest[p] = 0;
       end
       lost = 0;
       ing_last = ing_read;
@@ -1611,6 +1806,7 @@ package mtm_tb_pkg;
           if (lost < 10) mtm_log::error($sformatf("%0s never arrived", e.describe()));
           lost++;
         end
+        if (e.mc != null) continue;
         if (!e.cls) begin
           missing_be[e.src]++;
           if (e.must_place && e.directive != MustSkip) begin
@@ -1625,6 +1821,22 @@ package mtm_tb_pkg;
         end
       end
       if (lost > 0) mtm_log::error($sformatf("%0d frames lost in total", lost));
+
+      // multicast frames without any copy sent, and copies missing from the others
+      foreach (mc_all[i]) begin
+        mtm_mc_frame f = mc_all[i];
+        if (f.sent == '0) begin
+          mc_none[f.src]++;
+          none_sizes[f.src].push_back(f.dest_count());
+          for (int d = 0; d < NumPorts; d++) if (f.dest[d]) copies_none[d]++;
+        end else begin
+          for (int d = 0; d < NumPorts; d++) if (f.dest[d] && !f.sent[d]) copies_missing[d]++;
+        end
+      end
+      mc_low = 0;
+      mc_high = 0;
+      mc_counted = 0;
+      mc_missing = 0;
 
       total_sched_missing = 0;
       total_sched_counted = 0;
@@ -1656,18 +1868,32 @@ package mtm_tb_pkg;
                          ing_read[p][CntPoolFull],
                          ing_read[p][CntSchedFull]
                          ));
-        if (ing_read[p][CntRingDrop] > multicast[p] ||
-            resource + ing_read[p][CntRingDrop] != missing_be[p] + multicast[p])
+        // multicast frames dropped whole at their source, the rest of those without a copy lost
+        // every destination to mc_drop
+        whole = resource + ing_read[p][CntRingDrop] - missing_be[p];
+        if (ing_read[p][CntRingDrop] > mc_none[p] || whole < 0 || whole > mc_none[p])
           mtm_log::error($sformatf(
-                         "ingress %0d: %0d best-effort frames missing and %0d multicast, counted staging_full %0d be_full %0d pool_full %0d ring_drop %0d",
+                         "ingress %0d: %0d unicast best-effort frames missing and %0d of %0d multicast frames without a copy sent, counted staging_full %0d be_full %0d pool_full %0d ring_drop %0d",
                          p,
                          missing_be[p],
+                         mc_none[p],
                          multicast[p],
                          ing_read[p][CntStagingFull],
                          ing_read[p][CntBeFull],
                          ing_read[p][CntPoolFull],
                          ing_read[p][CntRingDrop]
                          ));
+        else begin
+          nodest[p] = mc_none[p] - whole;
+          none_sizes[p].sort();
+          for (int k = 0; k < nodest[p]; k++) begin
+            mc_low += none_sizes[p][k];
+            mc_high += none_sizes[p][none_sizes[p].size()-1-k];
+          end
+        end
+        if (no_loss && !mc_loss_allowed && ing_read[p][CntRingDrop] != 0)
+          mtm_log::error($sformatf("ingress %0d dropped %0d multicast frames (ring_drop)", p,
+                                   ing_read[p][CntRingDrop]));
         if (ing_read[p][CntSchedFull] < missing_sched[p] ||
             ing_read[p][CntSchedFull] > missing_sched[p] + missing_sched_err_src[p])
           mtm_log::error($sformatf(
@@ -1698,14 +1924,29 @@ package mtm_tb_pkg;
         total_sched_counted += ing_read[p][CntSchedFull] + egr_read[p][CntCtSkipped];
 
         if (ing_read[p][CntFrameIn] != expected_from[p] + multicast[p] - resource
-                                       - ing_read[p][CntSchedFull] - ing_read[p][CntRingDrop])
+                                       - ing_read[p][CntSchedFull] - ing_read[p][CntRingDrop] - nodest[p])
           mtm_log::error($sformatf(
                          "ingress %0d frame_in is %0d, expected %0d",
                          p,
                          ing_read[p][CntFrameIn],
                          expected_from[p] + multicast[p] - resource -
-                                   ing_read[p][CntSchedFull] - ing_read[p][CntRingDrop]
+                                   ing_read[p][CntSchedFull] - ing_read[p][CntRingDrop] - nodest[p]
                          ));
+
+        // mc_drop at each destination
+        mc_counted += egr_read[p][CntMcDrop];
+        mc_missing += copies_missing[p];
+        if (egr_read[p][CntMcDrop] < copies_missing[p] ||
+            egr_read[p][CntMcDrop] > copies_missing[p] + copies_none[p])
+          mtm_log::error($sformatf(
+                         "egress %0d mc_drop is %0d, %0d copies missing from frames sent elsewhere and %0d from frames sent nowhere",
+                         p,
+                         egr_read[p][CntMcDrop],
+                         copies_missing[p],
+                         copies_none[p]
+                         ));
+        if (no_loss && !mc_loss_allowed && egr_read[p][CntMcDrop] != 0)
+          mtm_log::error($sformatf("egress %0d mc_drop is %0d", p, egr_read[p][CntMcDrop]));
 
         // egress
         if (egr_read[p][CntCtSkipped] > missing_sched_err_dst[p])
@@ -1744,6 +1985,13 @@ package mtm_tb_pkg;
           mtm_log::error($sformatf(
                          "egress %0d too_long is %0d with open gates", p, egr_read[p][CntTooLong]));
       end
+      if (mc_counted < mc_missing + mc_low || mc_counted > mc_missing + mc_high)
+        mtm_log::error($sformatf(
+                       "mc_drop adds up to %0d, the copies missing explain %0d to %0d",
+                       mc_counted,
+                       mc_missing + mc_low,
+                       mc_missing + mc_high
+                       ));
       if (total_sched_counted != total_sched_missing)
         mtm_log::error($sformatf(
                        "%0d scheduled frames missing, sched_full plus ct_skipped is %0d",
@@ -1961,13 +2209,21 @@ package mtm_tb_pkg;
       int unsigned addr;
       int unsigned offset;
       int index;
+      int max_waits;
 
       addr = txn.addr;
+      max_waits = 0;
       expect_error = 0;
       compare = 0;
       mask = '1;
       expect_data = '0;
-      if (!txn.check) return;
+      // tests that check their own accesses still move the ring size of the model
+      if (!txn.check) begin
+        if (txn.write && addr == RegRingCfg && txn.strb == 4'hF && !txn.slverr &&
+            txn.wdata[1:0] != 2'd3)
+          model.set_ring_size(int'(txn.wdata[1:0]));
+        return;
+      end
       if (txn.write && txn.strb != 4'hF) expect_error = 1;
 
       if (addr == RegId) begin
@@ -1995,6 +2251,36 @@ package mtm_tb_pkg;
           model.pool.config_value(now + 1, model.pool_cfg);
         end
         expect_data = model.pool_cfg;
+      end else if (addr == RegRingCfg) begin
+        // a size other than the one in force is refused while the ring or a claimed segment is
+        // in use, which the ring tests check by hand
+        compare = 1;
+        mask = 32'h0000_0003;
+        if (txn.write && txn.wdata[1:0] == 2'd3) expect_error = 1;
+        if (txn.write && !expect_error) begin
+          max_waits = 3;
+          if (txn.waits == 0)
+            mtm_log::error("RING_CFG write answered without waiting for the reservation pipeline");
+          if (int'(txn.wdata[1:0]) == model.ring_size || !txn.slverr) expect_error = 0;
+          else expect_error = 1;
+          if (!txn.slverr) model.set_ring_size(int'(txn.wdata[1:0]));
+        end
+        if (txn.write && txn.strb != 4'hF) max_waits = 3;
+        expect_data = word_t'(model.ring_size);
+      end else if (addr == RegRingStatus) begin
+        if (txn.write) expect_error = 1;
+        compare = 1;
+        mask = 32'hFFFF_FFF3;
+        expect_data = word_t'(model.ring_size);
+      end else if (addr == RegRingWatermark || addr == RegDescWatermark) begin
+        compare = 1;
+        mask = (addr == RegRingWatermark) ? ~word_t'(RingWatermarkMask) : ~word_t'(DescWatermarkMask);
+        if (!txn.write && addr == RegRingWatermark && int'(txn.rdata[13:0]) > NumPorts * BankWords)
+          mtm_log::error($sformatf("RING_WATERMARK %0d above %0d words", txn.rdata[13:0],
+                                   NumPorts * BankWords));
+        if (!txn.write && addr == RegDescWatermark && int'(txn.rdata[9:0]) > NumDescs)
+          mtm_log::error($sformatf("DESC_WATERMARK %0d above %0d descriptors", txn.rdata[9:0],
+                                   NumDescs));
       end else if (addr == RegPoolStatus) begin
         if (txn.write) expect_error = 1;
         if (!txn.write && !expect_error) model.pool.check_status(now, int'(txn.rdata));
@@ -2048,7 +2334,7 @@ package mtm_tb_pkg;
                        expect_data,
                        mask
                        ));
-      if (txn.waits != 0)
+      if (txn.waits > max_waits)
         mtm_log::error($sformatf("APB access to 0x%04x took %0d wait states", addr, txn.waits));
     endfunction
   endclass

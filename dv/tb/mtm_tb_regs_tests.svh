@@ -16,6 +16,13 @@
   localparam int unsigned MapPoolCfg = 'h0010;
   localparam int unsigned MapPoolStatus = 'h0014;
   localparam int unsigned MapPoolWatermark = 'h0018;
+  localparam int unsigned MapRingCfg = 'h001C;
+  localparam int unsigned MapRingStatus = 'h0020;
+  localparam int unsigned MapRingWatermark = 'h0024;
+  localparam int unsigned MapDescWatermark = 'h0028;
+  localparam word_t MapRingCfgValue = 32'h0000_0002;
+  localparam word_t MapRingStatusValue = 32'h0000_000E;
+  localparam word_t MapRingIdle = 32'h0000_000C;
   localparam word_t MapPoolCfgValue = 32'h0001_02CD;
   localparam word_t MapPoolCfgFields = 32'h0001_03FF;
   localparam word_t MapSegmentFields = 32'h0000_003F;
@@ -28,7 +35,7 @@
   localparam int unsigned MapEgrCounter = 'h1040;
   localparam int unsigned MapCounterStride = 'h80;
   localparam int MapIngCounters = 14;
-  localparam int MapEgrCounters = 5;
+  localparam int MapEgrCounters = 6;
   localparam int unsigned MapGate = 'h8000;
   localparam int unsigned MapGateStride = 'h400;
   localparam int MapEntries = 64;
@@ -118,6 +125,10 @@
     map_add(MapPoolCfg, "POOL_CFG", KindPoolCfg, MapPoolCfgFields, 1, 1, MapPoolCfgValue, '1);
     map_add(MapPoolStatus, "POOL_STATUS", KindRo, MapSegmentFields, 1, 1, '0, '1);
     map_add(MapPoolWatermark, "POOL_WATERMARK", KindWatermark, MapSegmentFields, 1, 1, '0, '1);
+    map_add(MapRingCfg, "RING_CFG", KindRw, 32'h0000_0003, 1, 1, MapRingCfgValue, '1);
+    map_add(MapRingStatus, "RING_STATUS", KindRo, 32'h0000_000F, 1, 1, MapRingStatusValue, '1);
+    map_add(MapRingWatermark, "RING_WATERMARK", KindWatermark, 32'h0000_3FFF, 1, 1, '0, '1);
+    map_add(MapDescWatermark, "DESC_WATERMARK", KindWatermark, 32'h0000_03FF, 1, 1, '0, '1);
     for (int s = 0; s < MapStreams; s++)
     map_add(MapStream + 4 * s, $sformatf("STREAM[%0d]", s), KindStream, 32'h8000_07FF, 0, 1, '0,
             '1);
@@ -190,6 +201,8 @@
       KindRo: return;
       default: map_expect[addr] = wdata & entry.fields;
     endcase
+    // an idle ring takes every size, and its status follows
+    if (addr == MapRingCfg) map_expect[MapRingStatus] = MapRingIdle | (wdata & entry.fields);
     map_mask[addr]  = entry.strict ? '1 : entry.fields;
     map_known[addr] = 1;
   endfunction
@@ -219,7 +232,8 @@
     rdata  = txn.rdata;
     slverr = txn.slverr;
     map_accesses++;
-    if (addr < MapGate && map_index.exists(addr) && txn.waits != 0)
+    if (addr < MapGate && map_index.exists(addr) && txn.waits != 0 &&
+        !(write && addr == MapRingCfg && strb == 4'hF && wdata[1:0] != 2'd3))
       map_fail("wait states", $sformatf(
                "%0s 0x%04x (%0s): expected no wait state, seen %0d",
                write ? "write" : "read",
@@ -351,6 +365,10 @@
         MapPoolCfg,
         MapPoolStatus,
         MapPoolWatermark,
+        MapRingCfg,
+        MapRingStatus,
+        MapRingWatermark,
+        MapDescWatermark,
         MapStream,
         MapStream + 4 * (MapStreams - 1),
         queue_mark_addr(0),
@@ -493,6 +511,7 @@
     map_write_ok(group, MapIngressEn, 32'h3C5A_96E1);
     map_write_ok(group, MapEgressEn, 32'hC3A5_691E);
     map_write_ok(group, MapPoolCfg, 32'hFFFE_03FF & ~32'h0001_0155);
+    map_write_ok(group, MapRingCfg, 32'hFFFF_FFFD);
     for (int s = 0; s < MapStreams; s++)
       map_write_ok(group, MapStream + 4 * s, (s % 2 != 0) ? stream_value(
                    1'b1, MapMinLength + (s * 23) % (MapMaxLength - MapMinLength + 1), $urandom
@@ -529,8 +548,8 @@
 
     // read-only registers
     group = "RO";
-    for (int k = 0; k < 3; k++) begin
-      addr = (k == 0) ? MapId : (k == 1) ? MapBuild : MapPoolStatus;
+    for (int k = 0; k < 4; k++) begin
+      addr = (k == 0) ? MapId : (k == 1) ? MapBuild : (k == 2) ? MapPoolStatus : MapRingStatus;
       map_refused_read(group, addr, '1, 4'hF);
       map_refused_read(group, addr, '0, 4'hF);
       map_refused_read(group, addr, $urandom, 4'hF);
@@ -567,6 +586,20 @@
       map_refused_read("POOL_CFG strobes", MapPoolCfg, MapPoolCfgValue, partial_strobe(k));
     map_write_read(group, MapPoolCfg, MapPoolCfgValue);
 
+    // ring size, every size is taken while the ring is idle and 3 is refused
+    group = "RING_CFG";
+    map_write_read(group, MapRingCfg, 32'h0000_0000);
+    map_check(group, MapRingStatus);
+    map_refused_read("RING_CFG size 3", MapRingCfg, 32'h0000_0003, 4'hF);
+    map_refused_read("RING_CFG size 3", MapRingCfg, 32'hFFFF_FFFF, 4'hF);
+    map_write_read(group, MapRingCfg, 32'h0000_0001);
+    map_write_read(group, MapRingCfg, 32'h0000_0001);
+    map_check(group, MapRingStatus);
+    map_write_read(group, MapRingCfg, 32'hA5A5_A5A6);
+    for (int k = 0; k < 6; k++)
+      map_refused_read("RING_CFG strobes", MapRingCfg, 32'h0000_0001, partial_strobe(k));
+    map_check(group, MapRingStatus);
+
     // watermarks of idle queues
     group = "watermark RW";
     for (int q = 0; q < MapQueues; q++) begin
@@ -574,6 +607,10 @@
       map_refused_read("watermark strobes", queue_mark_addr(q), '0, partial_strobe(q + 3));
     end
     map_write_read(group, MapPoolWatermark, $urandom);
+    map_write_read(group, MapRingWatermark, $urandom);
+    map_write_read(group, MapDescWatermark, $urandom);
+    map_refused_read("watermark strobes", MapRingWatermark, '0, partial_strobe(2));
+    map_refused_read("watermark strobes", MapDescWatermark, '0, partial_strobe(4));
 
     // stream table, the length range applies to enabled entries only
     group = "STREAM";

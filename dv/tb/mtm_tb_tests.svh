@@ -158,24 +158,42 @@
     return total;
   endfunction
 
+  function automatic int egr_total(int index);
+    int total = 0;
+    for (int p = 0; p < NumPorts; p++) total += env.model.egr_last[p][index];
+    return total;
+  endfunction
+
   // best-effort frames that passed the ingress checks, by fate
   function automatic void report_be_fate();
     int offered = 0;
     int delivered = 0;
     int multicast = 0;
+    int copies = 0;
+    int copies_sent = 0;
+    int none_sent = 0;
     foreach (env.model.all[i]) begin
       if (env.model.all[i].cls) continue;
+      if (env.model.all[i].mc != null) begin
+        copies++;
+        copies_sent += env.model.all[i].delivered;
+        continue;
+      end
       offered++;
       delivered += env.model.all[i].delivered;
     end
     foreach (env.model.multicast[p]) multicast += env.model.multicast[p];
-    $display("best effort: %0d frames offered, %0d delivered, %0d multicast", offered, delivered,
-             multicast);
-    $display("dropped: staging_full %0d be_full %0d pool_full %0d ring_drop %0d, unexplained %0d",
+    foreach (env.model.mc_all[i]) none_sent += env.model.mc_all[i].sent == '0;
+    $display("best effort: %0d unicast frames offered, %0d delivered, %0d multicast frames with %0d copies, %0d copies sent",
+             offered, delivered, multicast, copies, copies_sent);
+    $display("dropped: staging_full %0d be_full %0d pool_full %0d ring_drop %0d mc_drop %0d, %0d multicast frames sent nowhere",
              ing_total(CntStagingFull), ing_total(CntBeFull), ing_total(CntPoolFull),
-             ing_total(CntRingDrop),
-             offered + multicast - delivered - ing_total(CntStagingFull) - ing_total(CntBeFull) -
-                 ing_total(CntPoolFull) - ing_total(CntRingDrop));
+             ing_total(CntRingDrop), egr_total(CntMcDrop), none_sent);
+  endfunction
+
+  // every copy of the frame must be sent
+  function automatic void mc_must_deliver(mtm_frame frame);
+    env.model.mc_deliver[frame.id] = frame.dest;
   endfunction
 
   // tests
@@ -337,7 +355,7 @@
     word_t data;
     int unsigned bad_addr[10];
 
-    bad_addr = '{'h001C, 'h00FC, 'h0280, 'h0FFC, 'h1038, 'h103C, 'h1054, 'h107C,
+    bad_addr = '{'h002C, 'h00FC, 'h0280, 'h0FFC, 'h1038, 'h103C, 'h1058, 'h107C,
                  RegIngCounter + RegPortStride * NumPorts, 'hFFFC};
     set_stream(1, 1'b1, MaxFrameBytes);
     set_stream(2, 1'b1, 256);
@@ -365,8 +383,8 @@
     frame.fcs_error = 1;
     frame = send(0, port_bit(1), 1'b0, 0, 500);
     frame.fcs_error = 1;
-    void'(send(0, port_bit(1) | port_bit(2), 1'b0, 0, 300));
-    void'(send(0, port_bit(3) | port_bit(5) | port_bit(6), 1'b0, 0, 300));
+    mc_must_deliver(send(0, port_bit(1) | port_bit(2), 1'b0, 0, 300));
+    mc_must_deliver(send(0, port_bit(3) | port_bit(5) | port_bit(6), 1'b0, 0, 300));
     frame = send(0, port_bit(1), 1'b0, 0, 200);
     env.model.directive[frame.id] = MustDeliver;
 
@@ -462,8 +480,8 @@
     expect_counter(1'b0, 0, CntRunt, 3);
     expect_counter(1'b0, 0, CntOversize, 2);
     expect_counter(1'b0, 0, CntFcsError, 1);
-    expect_counter(1'b0, 0, CntRingDrop, 2);
-    expect_counter(1'b0, 0, CntFrameIn, 1);
+    expect_counter(1'b0, 0, CntRingDrop, 0);
+    expect_counter(1'b0, 0, CntFrameIn, 3);
     expect_counter(1'b0, 1, CntBadDest, 2);
     expect_counter(1'b0, 1, CntBadStream, 1);
     expect_counter(1'b0, 1, CntTruncated, 2);
@@ -687,7 +705,7 @@
     frame.bad_keep = 4'b0111;
     frame = send(0, port_bit(5), 1'b0, 0, 300);
     frame.fcs_error = 1;
-    void'(send(0, port_bit(2) | port_bit(3), 1'b0, 0, 300));
+    mc_must_deliver(send(0, port_bit(2) | port_bit(3), 1'b0, 0, 300));
     frame = send(0, port_bit(5), 1'b0, 0, 200);
     env.model.directive[frame.id] = MustDeliver;
 
@@ -711,8 +729,8 @@
     expect_counter(1'b0, 0, CntOversize, 1);
     expect_counter(1'b0, 0, CntBadTkeep, 1);
     expect_counter(1'b0, 0, CntFcsError, 1);
-    expect_counter(1'b0, 0, CntRingDrop, 1);
-    expect_counter(1'b0, 0, CntFrameIn, 1);
+    expect_counter(1'b0, 0, CntRingDrop, 0);
+    expect_counter(1'b0, 0, CntFrameIn, 2);
     expect_counter(1'b0, 1, CntBadStream, 1);
     expect_counter(1'b0, 1, CntBadDest, 1);
     expect_counter(1'b0, 1, CntTruncated, 1);
@@ -816,6 +834,7 @@
   `include "mtm_tb_gate_tests.svh"
   `include "mtm_tb_regs_tests.svh"
   `include "mtm_tb_pool_tests.svh"
+  `include "mtm_tb_ring_tests.svh"
 
   // test selection
 
@@ -851,6 +870,11 @@
     reset_dut(10);
     flush_ingress();
 
+    // the pool tests and the hand placement of the register tests count on every pool segment
+    if (name.substr(0, 4) == "pool_" || name.substr(0, 6) == "hotspot" ||
+        name inside {"regs_traffic", "counters_pool", "reset_regs"})
+      reg_write(RegRingCfg, RingSizeOff);
+
     case (name)
       "smoke": test_smoke();
       "latency": test_latency();
@@ -873,6 +897,9 @@
       "pool_c7": test_pool_c7();
       "hotspot4": test_hotspot(4);
       "hotspot8": test_hotspot(8);
+      "ring_order", "ring_dest_drop", "ring_desc", "ring_off", "ring_size", "ring_broadcast",
+          "ring_broadcast_half", "ring_review5":
+      test_ring(name);
       default: test_gate(name);
     endcase
 

@@ -100,8 +100,10 @@ module tb_top;
                    m_axis_tvalid[p] && m_axis_tlast[p] |-> keep_is_tail(m_axis_tkeep[p]), clk,
                    rst_ni)
   end
-  // the gate windows from 0x8000 up answer with wait states
-  `MTM_TB_ASSERT(apb_ready_in_access, psel && !penable && paddr < 16'h8000 |=> pready, clk, rst_ni)
+  // the gate windows from 0x8000 up and RING_CFG writes answer with wait states
+  `MTM_TB_ASSERT(apb_ready_in_access,
+                 psel && !penable && paddr < 16'h8000 && !(pwrite && paddr == RegRingCfg) |=> pready,
+                 clk, rst_ni)
 
   `include "mtm_tb_tests.svh"
 

@@ -1,0 +1,608 @@
+  // ring steps
+
+  // A stalled egress may read ahead into its ring buffer, so a ring filled behind stalled ports
+  // starts with a frame longer than any buffer, followed by minimum frames.
+  localparam int RingMinWords = (MinFrameBytes + WordBytes - 1) / WordBytes + 1;
+  localparam int RingHeadWords = (MaxFrameBytes + WordBytes - 1) / WordBytes + 1;
+  localparam int RingLimitFrames = 1 + (NumPorts * BankWords - RingHeadWords) / RingMinWords;
+  localparam int RingLimitWords = RingHeadWords + (RingLimitFrames - 1) * RingMinWords;
+
+  task automatic ring_config(int size, bit refused = 0);
+    word_t rdata;
+    bit slverr;
+    apb_access(1'b1, RegRingCfg, word_t'(size), 4'hF, rdata, slverr);
+    if (slverr != refused)
+      mtm_log::error($sformatf("RING_CFG write of SIZE %0d: pslverr %b, expected %b", size, slverr,
+                               refused));
+  endtask
+
+  task automatic expect_ring_status(int size, bit change, bit empty);
+    word_t data;
+    word_t value = {28'h0, empty, change, 2'(size)};
+    reg_read(RegRingStatus, data);
+    if (data != value)
+      mtm_log::error($sformatf("RING_STATUS reads %08x, expected %08x (SIZE %0d CHANGE %0d EMPTY %0d)",
+                               data, value, size, change, empty));
+  endtask
+
+  task automatic wait_ring_empty(int limit = 40000);
+    word_t data;
+    longint start = env.now;
+    forever begin
+      reg_read(RegRingStatus, data);
+      if (data[3]) return;
+      if (env.now - start > longint'(limit)) begin
+        mtm_log::error($sformatf("RING_STATUS.EMPTY still 0 after %0d cycles", limit));
+        return;
+      end
+      wait_cycles(32);
+    end
+  endtask
+
+  function automatic portmap_t others(int port);
+    return ~port_bit(port);
+  endfunction
+
+  function automatic portmap_t random_group(int src);
+    portmap_t dest;
+    do dest = portmap_t'({$urandom, $urandom}) & others(src); while ($countones(dest) < 2);
+    return dest;
+  endfunction
+
+  // copies named in deliver must be sent, those in skip must not
+  function automatic void mc_expect(mtm_frame frame, portmap_t deliver, portmap_t skip);
+    env.model.mc_deliver[frame.id] = deliver;
+    env.model.mc_skip[frame.id] = skip;
+  endfunction
+
+  task automatic counter_total(bit egress, int index, output int total);
+    word_t data;
+    total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      reg_read(counter_addr(egress, p, index), data);
+      total += int'(data);
+    end
+  endtask
+
+  task automatic read_counter(bit egress, int port, int index, output int value);
+    word_t data;
+    reg_read(counter_addr(egress, port, index), data);
+    value = int'(data);
+  endtask
+
+  // the reservations of every frame sent so far show in frame_in and ring_drop
+  task automatic wait_decided_total(int total, int limit = 40000);
+    int accepted;
+    int dropped;
+    longint start = env.now;
+    wait_ingress_idle();
+    forever begin
+      counter_total(1'b0, CntFrameIn, accepted);
+      counter_total(1'b0, CntRingDrop, dropped);
+      if (accepted + dropped >= total) begin
+        if (accepted + dropped > total)
+          mtm_log::error($sformatf("frame_in %0d and ring_drop %0d add up to more than the %0d frames sent",
+                                   accepted, dropped, total));
+        return;
+      end
+      if (env.now - start > longint'(limit)) begin
+        mtm_log::error($sformatf("frame_in %0d and ring_drop %0d of %0d frames after %0d cycles",
+                                 accepted, dropped, total, limit));
+        return;
+      end
+      wait_cycles(16);
+    end
+  endtask
+
+  task automatic wait_counter(bit egress, int port, int index, int value, int limit = 20000);
+    int seen;
+    longint start = env.now;
+    forever begin
+      read_counter(egress, port, index, seen);
+      if (seen == value) return;
+      if (env.now - start > longint'(limit) || seen > value) begin
+        mtm_log::error($sformatf("%0s %0d counter %0s is %0d, expected %0d",
+                                 egress ? "egress" : "ingress", port,
+                                 egress ? egr_counter_name(index) : ing_counter_name(index), seen,
+                                 value));
+        return;
+      end
+      wait_cycles(16);
+    end
+  endtask
+
+  task automatic stall_egress(portmap_t ports);
+    for (int p = 0; p < NumPorts; p++) env.egress[p].backpressure_percent = ports[p] ? 100 : 0;
+  endtask
+
+  task automatic ring_marks(output int words, output int descs);
+    word_t data;
+    reg_read(RegRingWatermark, data);
+    words = int'(data[13:0]);
+    reg_read(RegDescWatermark, data);
+    descs = int'(data[9:0]);
+  endtask
+
+  task automatic ring_finish();
+    int words;
+    int descs;
+    stall_egress('0);
+    egress_enable('1);
+    drain();
+    wait_ring_empty();
+    check_counters();
+    report_be_fate();
+    ring_marks(words, descs);
+    $display("ring watermark %0d words, %0d descriptors", words, descs);
+    $display("%0s", env.model.pool.summary());
+  endtask
+
+  // ring tests
+
+  // Unicast and multicast frames in rounds. A round is sent only once every frame of the one
+  // before has been reserved, so each egress must send the rounds in order, and frames of one
+  // source in their arrival order. Each ring size runs once with the egress MACs stalled, so the
+  // queues fill with references between unicast frames, and once with them taking beats.
+  task automatic test_ring_order();
+    int rounds;
+    int sizes[2];
+    int sent;
+    int copies;
+    int unicast;
+    mtm_frame frame;
+    portmap_t dest;
+
+    rounds = 4;
+    void'($value$plusargs("rounds=%d", rounds));
+    sizes = '{RingSizeFull, RingSizeHalf};
+    env.model.no_loss = 1;
+    sent = 0;
+    copies = 0;
+    unicast = 0;
+    foreach (sizes[part]) begin
+      wait_ring_empty();
+      ring_config(sizes[part]);
+      for (int stalled = 1; stalled >= 0; stalled--) begin
+        stall_egress(stalled ? '1 : '0);
+        for (int r = 0; r < rounds; r++) begin
+          env.model.round_now++;
+          for (int p = 0; p < NumPorts; p++) begin
+            int count = $urandom_range(1, 2);
+            for (int k = 0; k < count; k++) begin
+              if ($urandom_range(0, 1) != 0) begin
+                dest = random_group(p);
+                frame = send(p, dest, 1'b0, 0, random_length(MinFrameBytes, 300));
+                mc_must_deliver(frame);
+                copies += $countones(dest);
+              end else begin
+                dest = port_bit((p + $urandom_range(1, NumPorts - 1)) % NumPorts);
+                frame = send(p, dest, 1'b0, 0, random_length(MinFrameBytes, 300));
+                env.model.directive[frame.id] = MustDeliver;
+                unicast++;
+              end
+              sent++;
+            end
+          end
+          wait_decided_total(sent);
+        end
+        stall_egress('0);
+      end
+      drain();
+    end
+    ring_finish();
+    $display("%0d rounds of %0d frames: %0d unicast, %0d multicast copies, order checked at every egress",
+             env.model.round_now + 1, sent, unicast, copies);
+  endtask
+
+  // per-destination drops: a disabled egress, a queue without room for a reference, and a queue
+  // at the reference limit while its pool segment still has room
+  task automatic test_ring_dest_drop();
+    int src_mc;
+    int src_fill;
+    int src_fill2;
+    int q_off;
+    int q_full;
+    int q_ok;
+    int q_limit;
+    int fill[3];
+    int in_total;
+    mtm_frame frame;
+    mtm_frame fills[$];
+
+    src_mc = 7;
+    src_fill = 5;
+    src_fill2 = 1;
+    q_off = 2;
+    q_full = 3;
+    q_ok = 4;
+    q_limit = 6;
+    fill = '{382, 382, 259};
+    in_total = 0;
+    env.model.no_loss = 1;
+    env.model.mc_loss_allowed = 1;
+
+    // 1023 words in the fixed segment of q_full, with the pool off
+    pool_config(0, 717);
+    egress_enable(~port_bit(q_off));
+    stall_egress(port_bit(q_full) | port_bit(q_limit));
+    foreach (fill[i]) fills.push_back(send_words(src_fill, q_full, fill[i]));
+    in_total += 3;
+    wait_decided_total(in_total);
+
+    // one word of room and U = 1023, then U = 1024 and no room
+    frame = send(src_mc, port_bit(q_full) | port_bit(q_ok) | port_bit(q_off), 1'b0, 0, 100);
+    mc_expect(frame, port_bit(q_full) | port_bit(q_ok), port_bit(q_off));
+    frame = send(src_mc, port_bit(q_full) | port_bit(q_ok), 1'b0, 0, 120);
+    mc_expect(frame, port_bit(q_ok), port_bit(q_full));
+    frame = send(src_mc, port_bit(q_full) | port_bit(q_off), 1'b0, 0, 140);
+    mc_expect(frame, '0, port_bit(q_full) | port_bit(q_off));
+    in_total += 2;
+    wait_ingress_idle();
+    wait_counter(1'b1, q_full, CntMcDrop, 2);
+    wait_counter(1'b1, q_off, CntMcDrop, 2);
+    wait_decided_total(in_total);
+
+    // q_limit: 764 fixed words, then 259 words detour above the threshold, U = 1023
+    pool_config(1, 717);
+    foreach (fill[i]) fills.push_back(send_words(src_fill2, q_limit, fill[i]));
+    in_total += 3;
+    wait_decided_total(in_total);
+    frame = send(src_mc, port_bit(q_limit) | port_bit(q_ok), 1'b0, 0, 100);
+    mc_expect(frame, port_bit(q_limit) | port_bit(q_ok), '0);
+    frame = send(src_mc, port_bit(q_limit) | port_bit(q_ok), 1'b0, 0, 200);
+    mc_expect(frame, port_bit(q_ok), port_bit(q_limit));
+    in_total += 2;
+    wait_ingress_idle();
+    wait_counter(1'b1, q_limit, CntMcDrop, 1);
+    wait_decided_total(in_total);
+    expect_ring_status(RingSizeFull, 1'b0, 1'b0);
+
+    ring_finish();
+    expect_counter(1'b1, q_off, CntMcDrop, 2);
+    expect_counter(1'b1, q_full, CntMcDrop, 2);
+    expect_counter(1'b1, q_limit, CntMcDrop, 1);
+    expect_counter(1'b1, q_ok, CntMcDrop, 0);
+    expect_counter(1'b0, src_mc, CntFrameIn, 4);
+    expect_counter(1'b0, src_mc, CntRingDrop, 0);
+    expect_counter(1'b1, q_ok, CntFrameOut, 4);
+    expect_counter(1'b1, q_full, CntFrameOut, 4);
+    expect_counter(1'b1, q_limit, CntFrameOut, 4);
+    expect_counter(1'b1, q_off, CntFrameOut, 0);
+  endtask
+
+  // The descriptor table covers a full ring of minimum frames, so the ring room runs out first
+  // and the descriptors in use reach their highest number with the ring full. The ring is filled
+  // behind two stalled egress ports, then behind one old frame whose destination stalls while
+  // every newer frame is read, and at last the descriptor index wraps.
+  task automatic test_ring_desc();
+    int extra;
+    int total;
+    int words;
+    int descs;
+    int seen;
+    int dropped;
+    int wrap;
+    mtm_frame frame;
+
+    extra = 8;
+    total = 0;
+    env.model.no_loss = 1;
+    env.model.mc_loss_allowed = 1;
+    $display("ring of %0d words holds one frame of %0d words and %0d of %0d words, %0d descriptors",
+             NumPorts * BankWords, RingHeadWords, RingLimitFrames - 1, RingMinWords, NumDescs);
+
+    // ring full behind two stalled destinations
+    stall_egress(port_bit(1) | port_bit(2));
+    for (int i = 0; i < RingLimitFrames + extra; i++) begin
+      frame = send(0, port_bit(1) | port_bit(2), 1'b0, 0, (i == 0) ? MaxFrameBytes : MinFrameBytes);
+      if (i < RingLimitFrames) mc_must_deliver(frame);
+      else mc_expect(frame, '0, port_bit(1) | port_bit(2));
+    end
+    total += RingLimitFrames + extra;
+    wait_decided_total(total, 60000);
+    expect_counter(1'b0, 0, CntRingDrop, extra);
+    expect_counter(1'b0, 0, CntFrameIn, RingLimitFrames);
+    ring_marks(words, descs);
+    $display("ring full: watermark %0d words, %0d descriptors", words, descs);
+    if (words != RingLimitWords || descs != RingLimitFrames)
+      mtm_log::error($sformatf("ring watermark %0d words and %0d descriptors, expected %0d and %0d",
+                               words, descs, RingLimitWords, RingLimitFrames));
+    expect_ring_status(RingSizeFull, 1'b0, 1'b0);
+    ring_config(RingSizeHalf, 1'b1);
+    stall_egress('0);
+    drain();
+    wait_ring_empty();
+
+    // one old frame for a stalled port holds back the release of every newer frame
+    reg_write(RegRingWatermark, '0);
+    reg_write(RegDescWatermark, '0);
+    stall_egress(port_bit(1));
+    frame = send(0, port_bit(1) | port_bit(2), 1'b0, 0, MaxFrameBytes);
+    mc_must_deliver(frame);
+    for (int i = 1; i < RingLimitFrames + extra; i++) begin
+      frame = send(0, port_bit(2) | port_bit(3), 1'b0, 0, MinFrameBytes);
+      if (i < RingLimitFrames) mc_must_deliver(frame);
+      else mc_expect(frame, '0, port_bit(2) | port_bit(3));
+    end
+    total += RingLimitFrames + extra;
+    wait_decided_total(total, 60000);
+    expect_counter(1'b0, 0, CntRingDrop, 2 * extra);
+    ring_marks(words, descs);
+    $display("ring held by its oldest frame: watermark %0d words, %0d descriptors", words, descs);
+    if (words != RingLimitWords || descs != RingLimitFrames)
+      mtm_log::error($sformatf("ring watermark %0d words and %0d descriptors, expected %0d and %0d",
+                               words, descs, RingLimitWords, RingLimitFrames));
+    stall_egress('0);
+    drain();
+    wait_ring_empty();
+
+    // index wrap with the egress ports reading
+    wrap = NumDescs + 64;
+    for (int i = 0; i < wrap; i++) mc_must_deliver(send(0, port_bit(1) | port_bit(2), 1'b0, 0,
+                                                        MinFrameBytes));
+    total += wrap;
+    wait_decided_total(total, 80000);
+    ring_finish();
+    read_counter(1'b0, 0, CntRingDrop, dropped);
+    read_counter(1'b0, 0, CntFrameIn, seen);
+    $display("%0d multicast frames, %0d reserved, %0d dropped for lack of ring room", total, seen,
+             dropped);
+    if (dropped != 2 * extra)
+      mtm_log::error($sformatf("ring_drop %0d, expected %0d", dropped, 2 * extra));
+  endtask
+
+  // R = 0: every multicast frame is dropped whole and counted, and the pool gets every segment
+  task automatic test_ring_off();
+    mtm_frame frame;
+    mtm_frame held[$];
+    int words;
+    int descs;
+
+    env.model.no_loss = 1;
+    env.model.mc_loss_allowed = 1;
+    ring_config(RingSizeOff);
+    expect_ring_status(RingSizeOff, 1'b1, 1'b1);
+    for (int p = 0; p < NumPorts; p++) begin
+      frame = send(p, port_bit((p + 1) % NumPorts), 1'b0, 0, random_length(64, 1522));
+      env.model.directive[frame.id] = MustDeliver;
+      frame = send(p, random_group(p), 1'b0, 0, random_length(64, 1522));
+      mc_expect(frame, '0, frame.dest);
+      frame = send(p, others(p), 1'b0, 0, random_length(64, 300));
+      mc_expect(frame, '0, frame.dest);
+      frame = send(p, port_bit((p + 2) % NumPorts), 1'b0, 0, random_length(64, 300));
+      env.model.directive[frame.id] = MustDeliver;
+    end
+    drain();
+    check_counters();
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_counter(1'b0, p, CntRingDrop, 2);
+      expect_counter(1'b0, p, CntFrameIn, 2);
+      expect_counter(1'b1, p, CntMcDrop, 0);
+      expect_counter(1'b1, p, CntFrameOut, 2);
+    end
+    ring_marks(words, descs);
+    if (words != 0 || descs != 0)
+      mtm_log::error($sformatf("ring off, yet ring watermark %0d words and %0d descriptors", words,
+                               descs));
+
+    // every pool segment can be granted
+    egress_enable('0);
+    fill_pool(port_bit(0), PoolSegs, held);
+    expect_pool_status(PoolSegs);
+    expect_ring_status(RingSizeOff, 1'b0, 1'b1);
+    ring_config(RingSizeFull, 1'b1);
+    ring_config(RingSizeHalf, 1'b1);
+    pool_finish();
+
+    // back on
+    expect_ring_status(RingSizeOff, 1'b1, 1'b1);
+    ring_config(RingSizeFull);
+    for (int p = 0; p < NumPorts; p++) mc_must_deliver(send(p, others(p), 1'b0, 0, 200));
+    ring_finish();
+  endtask
+
+  // size changes: refused while a descriptor is in use or a claimed segment is held, taken when
+  // the ring is empty, and while the reservation pipeline is busy with unicast frames
+  task automatic test_ring_size();
+    mtm_frame frame;
+    mtm_frame held[$];
+    int target;
+    int holders;
+    int accepted;
+    int tries;
+    word_t rdata;
+    bit slverr;
+    portmap_t skip;
+
+    env.model.no_loss = 1;
+    expect_ring_status(RingSizeFull, 1'b1, 1'b1);
+    ring_config(3, 1'b1);
+    ring_config(RingSizeFull);
+
+    // a frame read by one destination but not the other
+    stall_egress(port_bit(4));
+    frame = send(0, port_bit(4) | port_bit(5), 1'b0, 0, MaxFrameBytes);
+    mc_must_deliver(frame);
+    wait_decided_total(1);
+    wait_counter(1'b1, 5, CntFrameOut, 1);
+    expect_ring_status(RingSizeFull, 1'b0, 1'b0);
+    ring_config(RingSizeHalf, 1'b1);
+    ring_config(RingSizeOff, 1'b1);
+    ring_config(RingSizeFull);
+    stall_egress('0);
+    wait_counter(1'b1, 4, CntFrameOut, 1);
+    wait_ring_empty();
+    expect_ring_status(RingSizeFull, 1'b1, 1'b1);
+    ring_config(RingSizeHalf);
+    expect_ring_status(RingSizeHalf, 1'b1, 1'b1);
+
+    // with R = N/2 the queues hold the lowest segment that R = N claims
+    target = PoolSegs - NumPorts / FixedBanks + 1;
+    holders = target / 2;
+    skip = '0;
+    for (int q = holders; q < NumPorts; q++) skip[q] = 1'b1;
+    egress_enable('0);
+    fill_pool(skip, target, held);
+    expect_pool_status(target);
+    expect_ring_status(RingSizeHalf, 1'b0, 1'b1);
+    ring_config(RingSizeFull, 1'b1);
+    ring_config(RingSizeOff);
+    ring_config(RingSizeHalf);
+    ring_config(RingSizeFull, 1'b1);
+    pool_finish();
+    expect_ring_status(RingSizeHalf, 1'b1, 1'b1);
+    ring_config(RingSizeFull);
+    expect_ring_status(RingSizeFull, 1'b1, 1'b1);
+
+    // writes while unicast frames keep the pipeline busy, each answered within three waits
+    for (int p = 0; p < NumPorts; p++) begin
+      env.traffic[p] = new(p);
+      env.traffic[p].load_percent = 40;
+      env.traffic[p].add(make_flow(1'b0, 0, DestOthers, '0, 64, 600));
+    end
+    wait_cycles(2000);
+    accepted = 0;
+    tries = 40;
+    for (int i = 0; i < tries; i++) begin
+      apb_access(1'b1, RegRingCfg, word_t'((i % 2 != 0) ? RingSizeHalf : RingSizeFull), 4'hF,
+                 rdata, slverr);
+      accepted += !slverr;
+      wait_cycles($urandom_range(10, 200));
+    end
+    stop_traffic();
+    $display("%0d of %0d size changes taken under unicast traffic", accepted, tries);
+    drain();
+    ring_config(RingSizeFull);
+    for (int p = 0; p < NumPorts; p++) mc_must_deliver(send(p, others(p), 1'b0, 0, 500));
+    ring_finish();
+  endtask
+
+  // one port broadcasts at line rate, every copy must leave without an underrun
+  task automatic test_ring_broadcast(bit half);
+    int run;
+    int size;
+    int src;
+    longint start;
+    int words;
+    int descs;
+    int frames;
+    int copies;
+    int underruns;
+
+    run = 200000;
+    size = RingSizeFull;
+    src = 0;
+    if (half) size = RingSizeHalf;
+    void'($value$plusargs("cycles=%d", run));
+    ring_config(size);
+    env.model.no_loss = 1;
+    env.traffic[src] = new(src);
+    env.traffic[src].add(make_flow(1'b0, 0, DestFixed, others(src), 64, MaxFrameBytes));
+    start = env.now;
+    while (env.now < start + longint'(run)) @(posedge clk);
+    stop_traffic();
+    ring_finish();
+
+    frames = 0;
+    copies = 0;
+    foreach (env.model.mc_all[i]) begin
+      frames++;
+      copies += $countones(env.model.mc_all[i].sent);
+    end
+    underruns = 0;
+    for (int p = 0; p < NumPorts; p++) underruns += env.egress[p].underrun_frames;
+    ring_marks(words, descs);
+    $display("broadcast at line rate, ring of %0d banks: %0d frames in %0d cycles, %0d copies sent of %0d, %0d underrun frames",
+             ring_banks_of(size), frames, run, copies, frames * (NumPorts - 1), underruns);
+    $display("broadcast ring watermark %0d words, %0d descriptors", words, descs);
+    if (copies != frames * (NumPorts - 1))
+      mtm_log::error($sformatf("%0d copies sent, expected %0d", copies, frames * (NumPorts - 1)));
+  endtask
+
+  // Design review finding 5: two broadcast sources, and long unicast frames from two more ports
+  // keep one destination busy. The other ports must keep reserving and no staging RAM may
+  // overflow. Drops at the overloaded destination are allowed and counted.
+  task automatic test_ring_review5();
+    int run;
+    int windows;
+    int hot;
+    int previous[NumPorts];
+    int now_in[NumPorts];
+    int decided[NumPorts];
+    int stalls;
+    int value;
+    longint start;
+    mtm_flow flow;
+
+    run = 60000;
+    void'($value$plusargs("cycles=%d", run));
+    windows = 8;
+    hot = 4;
+    env.model.mc_loss_allowed = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      env.traffic[p] = new(p);
+      if (p < 2) begin
+        env.traffic[p].load_percent = 40;
+        env.traffic[p].add(make_flow(1'b0, 0, DestFixed, others(p), 64, MaxFrameBytes));
+      end else if (p < hot) begin
+        env.traffic[p].add(make_flow(1'b0, 0, DestFixed, port_bit(hot), 1400, MaxFrameBytes));
+      end else begin
+        env.traffic[p].load_percent = 20;
+        flow = make_flow(1'b0, 0, DestInSet, others(hot) & others(p), 64, MaxFrameBytes);
+        env.traffic[p].add(flow);
+      end
+    end
+
+    // every port has frames decided in every window, accepted or dropped
+    stalls = 0;
+    for (int p = 0; p < NumPorts; p++) previous[p] = 0;
+    start = env.now;
+    for (int w = 0; w < windows; w++) begin
+      wait_cycles(run / windows);
+      for (int p = 0; p < NumPorts; p++) begin
+        read_counter(1'b0, p, CntFrameIn, now_in[p]);
+        decided[p] = now_in[p];
+        read_counter(1'b0, p, CntBeFull, value);
+        decided[p] += value;
+        read_counter(1'b0, p, CntPoolFull, value);
+        decided[p] += value;
+        read_counter(1'b0, p, CntRingDrop, value);
+        decided[p] += value;
+        if (decided[p] == previous[p]) begin
+          stalls++;
+          mtm_log::error($sformatf("ingress %0d had no frame decided in window %0d", p, w));
+        end
+        previous[p] = decided[p];
+      end
+    end
+    stop_traffic();
+    drain();
+    check_counters();
+    report_be_fate();
+    for (int p = 0; p < NumPorts; p++) begin
+      read_counter(1'b0, p, CntStagingFull, value);
+      if (value != 0) mtm_log::error($sformatf("ingress %0d staging_full is %0d", p, value));
+      if (env.egress[p].underrun_frames != 0)
+        mtm_log::error($sformatf("egress %0d underran in %0d frames", p, env.egress[p].underrun_frames));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      read_counter(1'b1, p, CntMcDrop, value);
+      $display("port %0d: %0d frames reserved, mc_drop %0d", p, now_in[p], value);
+    end
+    $display("%0d windows of %0d cycles, %0d without a reservation at some port", windows,
+             run / windows, stalls);
+  endtask
+
+  task automatic test_ring(string name);
+    case (name)
+      "ring_order": test_ring_order();
+      "ring_dest_drop": test_ring_dest_drop();
+      "ring_desc": test_ring_desc();
+      "ring_off": test_ring_off();
+      "ring_size": test_ring_size();
+      "ring_broadcast": test_ring_broadcast(1'b0);
+      "ring_broadcast_half": test_ring_broadcast(1'b1);
+      "ring_review5": test_ring_review5();
+      default: $fatal(1, "unknown test %0s", name);
+    endcase
+  endtask
