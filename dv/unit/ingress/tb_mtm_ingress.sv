@@ -372,7 +372,9 @@ module tb_mtm_ingress;
         RsvOk: count("frame_in");
         RsvQueueFull: count("be_full");
         RsvPoolFull: count("pool_full");
-        default: count("ring_drop");
+        RsvRingDrop: count("ring_drop");
+        RsvDestDrop: ;
+        default: $fatal(1, "no outcome for status %s", status.name());
       endcase
       if (status == RsvOk) begin
         exp_be.push_back('{last: 1'b0, rewrite: 1'b0,
@@ -460,6 +462,25 @@ module tb_mtm_ingress;
     be_frame(100, portmap_t'(2), .status(RsvPoolFull));
     be_frame(100, portmap_t'(6), .status(RsvRingDrop));
     be_frame(120, portmap_t'(2));
+    drain();
+
+    // multicast outcomes: the ring frame is written once like a unicast frame, a frame that no
+    // destination accepted is dropped uncounted, and a request passed over at the acknowledge
+    // stays up unchanged
+    be_frame(200, portmap_t'(6));
+    be_frame(MaxFrameBytes, portmap_t'(7));
+    be_frame(90, portmap_t'(5), .status(RsvDestDrop));
+    be_frame(300, portmap_t'(3), .status(RsvDestDrop));
+    be_frame(80, portmap_t'(6), .status(RsvRingDrop));
+    be_frame(64, portmap_t'(1));
+    drain();
+    ack_percent = 10;
+    for (int i = 0; i < 12; i++) begin
+      automatic portmap_t dest = portmap_t'($urandom_range(2 ** NumPorts - 1)) | portmap_t'(3);
+      be_frame($urandom_range(MaxFrameBytes, 64), dest, .gap_max(1),
+               .status(($urandom_range(3) == 0) ? RsvDestDrop : RsvOk));
+    end
+    ack_percent = 100;
     drain();
 
     // back-to-back scheduled frames while the writer is held: the second waits, the third is
