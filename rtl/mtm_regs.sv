@@ -3,32 +3,36 @@
 module mtm_regs
   import mtm_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  logic                          psel_i,
-    input  logic                          penable_i,
-    input  logic                          pwrite_i,
-    input  logic         [  ApbAddrW-1:0] paddr_i,
-    input  word_t                         pwdata_i,
-    input  keep_t                         pstrb_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            psel_i,
+    input  logic                            penable_i,
+    input  logic                            pwrite_i,
+    input  logic           [  ApbAddrW-1:0] paddr_i,
+    input  word_t                           pwdata_i,
+    input  keep_t                           pstrb_i,
     // protection attributes are accepted and not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [           2:0] pprot_i,
+    input  logic           [           2:0] pprot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          pready_o,
-    output word_t                         prdata_o,
-    output logic                          pslverr_o,
-    output stream_cfg_t  [NumStreams-1:0] stream_cfg_o,
-    output portmap_t                      ingress_en_o,
-    output portmap_t                      egress_en_o,
-    input  ing_evt_t     [  NumPorts-1:0] ing_evt_i,
-    input  egr_evt_t     [  NumPorts-1:0] egr_evt_i,
-    output reg_req_t                      gate_req_o,
-    input  reg_rsp_t     [  NumPorts-1:0] gate_rsp_i,
-    output pool_cfg_t                     pool_cfg_o,
-    input  pool_status_t                  pool_status_i,
-    input  vpos_t        [ NumQueues-1:0] rsv_ptr_i,
-    input  vpos_t        [ NumQueues-1:0] release_i
+    output logic                            pready_o,
+    output word_t                           prdata_o,
+    output logic                            pslverr_o,
+    output stream_cfg_t    [NumStreams-1:0] stream_cfg_o,
+    output portmap_t                        ingress_en_o,
+    output portmap_t                        egress_en_o,
+    input  ing_evt_t       [  NumPorts-1:0] ing_evt_i,
+    input  egr_evt_t       [  NumPorts-1:0] egr_evt_i,
+    output reg_req_t                        gate_req_o,
+    input  reg_rsp_t       [  NumPorts-1:0] gate_rsp_i,
+    output pool_cfg_t                       pool_cfg_o,
+    input  pool_status_t                    pool_status_i,
+    input  vpos_t          [ NumQueues-1:0] rsv_ptr_i,
+    input  vpos_t          [ NumQueues-1:0] release_i,
+    output ring_size_req_t                  ring_size_req_o,
+    input  ring_size_rsp_t                  ring_size_rsp_i,
+    input  ring_status_t                    ring_status_i,
+    input  portmap_t                        mc_drop_i
 );
 
   // register map
@@ -40,6 +44,10 @@ module mtm_regs
   localparam logic [ApbAddrW-1:0] AddrPoolCfg = 16'h0010;
   localparam logic [ApbAddrW-1:0] AddrPoolStatus = 16'h0014;
   localparam logic [ApbAddrW-1:0] AddrPoolWatermark = 16'h0018;
+  localparam logic [ApbAddrW-1:0] AddrRingCfg = 16'h001C;
+  localparam logic [ApbAddrW-1:0] AddrRingStatus = 16'h0020;
+  localparam logic [ApbAddrW-1:0] AddrRingWatermark = 16'h0024;
+  localparam logic [ApbAddrW-1:0] AddrDescWatermark = 16'h0028;
   localparam int unsigned ByteOffsetW = 2;
   localparam int unsigned WordAddrW = ApbAddrW - ByteOffsetW;
   localparam int unsigned StreamRegionW = WordAddrW - StreamW;
@@ -54,7 +62,7 @@ module mtm_regs
   localparam int unsigned GatePortFieldW = 5;
   localparam int unsigned GateOffsetW = 8;
   localparam int unsigned IngCounters = $bits(ing_evt_t);
-  localparam int unsigned EgrCounters = $bits(egr_evt_t);
+  localparam int unsigned EgrCounters = $bits(egr_evt_t) + 1;
   localparam int unsigned IngIndexW = $clog2(IngCounters);
   localparam int unsigned EgrIndexW = $clog2(EgrCounters);
   localparam int unsigned BuildFieldW = 8;
@@ -97,6 +105,13 @@ module mtm_regs
   } pool_cfg_word_t;
 
   typedef struct packed {
+    logic [WordBits-5:0] reserved;
+    logic                empty;
+    logic                change;
+    ring_size_e          size;
+  } ring_status_word_t;
+
+  typedef struct packed {
     logic [BuildFieldW-1:0] reserved;
     logic [BuildFieldW-1:0] fixed_banks;
     logic [BuildFieldW-1:0] log2_banks;
@@ -110,7 +125,7 @@ module mtm_regs
       ports: BuildFieldW'(NumPorts)
   };
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     TargetNone,
     TargetId,
     TargetBuild,
@@ -119,6 +134,10 @@ module mtm_regs
     TargetPoolCfg,
     TargetPoolStatus,
     TargetPoolWatermark,
+    TargetRingCfg,
+    TargetRingStatus,
+    TargetRingWatermark,
+    TargetDescWatermark,
     TargetStream,
     TargetQueueWatermark,
     TargetIngCount,
@@ -159,6 +178,14 @@ module mtm_regs
       target = TargetPoolStatus;
     end else if (paddr_i == AddrPoolWatermark) begin
       target = TargetPoolWatermark;
+    end else if (paddr_i == AddrRingCfg) begin
+      target = TargetRingCfg;
+    end else if (paddr_i == AddrRingStatus) begin
+      target = TargetRingStatus;
+    end else if (paddr_i == AddrRingWatermark) begin
+      target = TargetRingWatermark;
+    end else if (paddr_i == AddrDescWatermark) begin
+      target = TargetDescWatermark;
     end else if (stream_addr.region == StreamRegion) begin
       target = TargetStream;
     end else if ((queue_addr.region == QueueRegion) && (int'(queue_addr.index) < NumQueues)) begin
@@ -183,6 +210,8 @@ module mtm_regs
   logic           len_in_range;
   logic           len_invalid;
   logic           threshold_invalid;
+  logic           size_invalid;
+  ring_size_e     size_wdata;
   logic           access_error;
 
   assign stream_wdata = stream_word_t'(pwdata_i);
@@ -194,14 +223,20 @@ module mtm_regs
   assign pool_cfg_wdata = pool_cfg_word_t'(pwdata_i);
   assign threshold_invalid = pool_cfg_wdata.reserved_low != '0;
 
+  // SIZE 3 names no ring and is refused without asking the pool
+  assign size_wdata = ring_size_e'(pwdata_i[1:0]);
+  assign size_invalid = pwdata_i[1:0] == 2'd3;
+
   always_comb begin
     access_error = 1'b0;
     if (target == TargetNone) begin
       access_error = 1'b1;
     end else if (pwrite_i) begin
       access_error = (pstrb_i != '1) || (target == TargetId) || (target == TargetBuild) ||
-          (target == TargetPoolStatus) || ((target == TargetStream) && len_invalid) ||
-          ((target == TargetPoolCfg) && threshold_invalid);
+          (target == TargetPoolStatus) || (target == TargetRingStatus) ||
+          ((target == TargetStream) && len_invalid) ||
+          ((target == TargetPoolCfg) && threshold_invalid) ||
+          ((target == TargetRingCfg) && size_invalid);
     end
   end
 
@@ -230,6 +265,10 @@ module mtm_regs
   reg_req_t gate_req_q;
   port_t gate_port_d;
   port_t gate_port_q;
+  ring_size_req_t ring_req_d;
+  ring_size_req_t ring_req_q;
+  ring_status_word_t ring_status_d;
+  ring_status_word_t ring_status_q;
   reg_rsp_t gate_response;
   logic setup;
   logic commit;
@@ -326,6 +365,39 @@ module mtm_regs
       .mark_o   (pool_mark)
   );
 
+  // ring watermarks
+  ring_vpos_t  ring_mark;
+  desc_count_t desc_mark;
+  logic        ring_restart;
+  logic        desc_restart;
+
+  assign ring_restart = commit && (target == TargetRingWatermark);
+  assign desc_restart = commit && (target == TargetDescWatermark);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mtm_regs_watermark #(
+      .Width(RingVposW)
+  ) u_ring_watermark (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .value_i  (ring_status_i.words),
+      .restart_i(ring_restart),
+      .sample_o (),
+      .mark_o   (ring_mark)
+  );
+
+  mtm_regs_watermark #(
+      .Width(DescCountW)
+  ) u_desc_watermark (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .value_i  (ring_status_i.descs),
+      .restart_i(desc_restart),
+      .sample_o (),
+      .mark_o   (desc_mark)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // event counters
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     for (genvar i = 0; i < IngCounters; i++) begin : g_ing
@@ -343,6 +415,10 @@ module mtm_regs
       );
     end
 
+    logic [EgrCounters-1:0] egr_inc;
+
+    assign egr_inc = {mc_drop_i[p], egr_evt_i[p]};
+
     for (genvar i = 0; i < EgrCounters; i++) begin : g_egr
       assign egr_clear[p][i] = commit && (target == TargetEgrCount) &&
           (count_addr.port == CountPortFieldW'(p)) && (count_addr.index == CountIndexW'(i));
@@ -352,7 +428,7 @@ module mtm_regs
       ) u_counter (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .inc_i  (egr_evt_i[p][i]),
+          .inc_i  (egr_inc[i]),
           .clear_i(egr_clear[p][i]),
           .count_o(egr_count[p][i])
       );
@@ -387,6 +463,10 @@ module mtm_regs
       TargetPoolCfg: read_data = pool_cfg_rdata;
       TargetPoolStatus: read_data = WordBits'(pool_in_use);
       TargetPoolWatermark: read_data = WordBits'(pool_mark);
+      TargetRingCfg: read_data = WordBits'(ring_status_q.size);
+      TargetRingStatus: read_data = ring_status_q;
+      TargetRingWatermark: read_data = WordBits'(ring_mark);
+      TargetDescWatermark: read_data = WordBits'(desc_mark);
       TargetStream: read_data = stream_rdata;
       TargetQueueWatermark: read_data = WordBits'(queue_mark[QueueW'(queue_addr.index)]);
       TargetIngCount: read_data = ing_count[port_t'(count_addr.port)][IngIndexW'(count_addr.index)];
@@ -404,11 +484,14 @@ module mtm_regs
     prdata_d    = prdata_q;
     gate_req_d  = gate_req_q;
     gate_port_d = gate_port_q;
+    ring_req_d  = ring_req_q;
 
     if (setup) begin
       if ((target == TargetGate) && !access_error) begin
         gate_req_d  = '{valid: 1'b1, write: pwrite_i, addr: paddr_i, wdata: pwdata_i};
         gate_port_d = port_t'(gate_addr.port);
+      end else if ((target == TargetRingCfg) && pwrite_i && !access_error) begin
+        ring_req_d = '{valid: 1'b1, size: size_wdata};
       end else begin
         pready_d  = 1'b1;
         pslverr_d = access_error;
@@ -422,6 +505,13 @@ module mtm_regs
       pslverr_d        = gate_response.error;
       prdata_d         = (gate_req_q.write || gate_response.error) ? '0 : gate_response.rdata;
     end
+
+    if (ring_req_q.valid && ring_size_rsp_i.done) begin
+      ring_req_d = '0;
+      pready_d   = 1'b1;
+      pslverr_d  = ring_size_rsp_i.error;
+      prdata_d   = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -431,19 +521,32 @@ module mtm_regs
       prdata_q    <= '0;
       gate_req_q  <= '0;
       gate_port_q <= '0;
+      ring_req_q  <= '0;
+      ring_status_q <= '{reserved: '0, empty: 1'b1, change: 1'b1, size: RingFull};
     end else begin
       pready_q    <= pready_d;
       pslverr_q   <= pslverr_d;
       prdata_q    <= prdata_d;
       gate_req_q  <= gate_req_d;
       gate_port_q <= gate_port_d;
+      ring_req_q  <= ring_req_d;
+      ring_status_q <= ring_status_d;
     end
   end
 
-  assign pready_o   = pready_q;
-  assign pslverr_o  = pslverr_q;
-  assign prdata_o   = prdata_q;
+  assign pready_o = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o = prdata_q;
   assign gate_req_o = gate_req_q;
+  assign ring_size_req_o = ring_req_q;
+
+  // ring status as seen by a read in the next setup phase
+  assign ring_status_d = '{
+          reserved: '0,
+          empty: ring_status_i.empty,
+          change: ring_status_i.change,
+          size: ring_status_i.size
+      };
 
   // APB handshake
   `MTM_ASSERT_KNOWN(SelectKnown, psel_i)
@@ -473,5 +576,17 @@ module mtm_regs
   `MTM_ASSERT(NoSetupWhileGateBusy, !(setup && gate_req_q.valid))
   `MTM_COVER(GateWaitState, gate_req_o.valid && psel_i && penable_i && !pready_o)
   `MTM_COVER(SlaveError, pslverr_o)
+
+  // ring size handshake
+  `MTM_ASSERT_KNOWN(RingResponseKnown, ring_size_rsp_i.done)
+  `MTM_ASSERT(RingResponseOnlyRequested, ring_size_rsp_i.done |-> ring_size_req_o.valid)
+  `MTM_ASSERT(RingHeldUntilDone,
+              ring_size_req_o.valid && !ring_size_rsp_i.done |=> ring_size_req_o.valid && $stable
+              (ring_size_req_o))
+  `MTM_ASSERT(RingRequestLegal,
+              ring_size_req_o.valid |-> ring_size_req_o.size != ring_size_e'(2'd3))
+  `MTM_ASSERT(NoSetupWhileRingBusy, !(setup && ring_req_q.valid))
+  `MTM_ASSERT(RingDecidedSoon, ring_size_req_o.valid |-> ##[0:2] ring_size_rsp_i.done)
+  `MTM_COVER(RingWaitState, ring_size_req_o.valid && !ring_size_rsp_i.done)
 
 endmodule

@@ -18,7 +18,15 @@ module tb_mtm_regs;
   localparam logic [15:0] AddrPoolWatermark = 16'h0018;
   localparam word_t PoolCfgReset = 32'h0001_02CD;
   localparam int unsigned PoolKey = NumQueues;
-  localparam int unsigned NumMarks = NumQueues + 1;
+  localparam logic [15:0] AddrRingCfg = 16'h001C;
+  localparam logic [15:0] AddrRingStatus = 16'h0020;
+  localparam logic [15:0] AddrRingWatermark = 16'h0024;
+  localparam logic [15:0] AddrDescWatermark = 16'h0028;
+  localparam int unsigned RingKey = NumQueues + 1;
+  localparam int unsigned DescKey = NumQueues + 2;
+  localparam int unsigned NumMarks = NumQueues + 3;
+  localparam int unsigned EgrCounters = $bits(egr_evt_t) + 1;
+  localparam int unsigned McDropIndex = $bits(egr_evt_t);
 
   logic                          clk;
   logic                          rst_raw_n;
@@ -43,6 +51,10 @@ module tb_mtm_regs;
   pool_status_t                  pool_status;
   vpos_t        [ NumQueues-1:0] rsv_ptr;
   vpos_t        [ NumQueues-1:0] release_pos;
+  ring_size_req_t                ring_req;
+  ring_size_rsp_t                ring_rsp;
+  ring_status_t                  ring_status;
+  portmap_t                      mc_drop;
 
   mtm_reset_sync u_reset_sync (
       .clk_i (clk),
@@ -73,7 +85,11 @@ module tb_mtm_regs;
       .pool_cfg_o   (pool_cfg),
       .pool_status_i(pool_status),
       .rsv_ptr_i    (rsv_ptr),
-      .release_i    (release_pos)
+      .release_i    (release_pos),
+      .ring_size_req_o(ring_req),
+      .ring_size_rsp_i(ring_rsp),
+      .ring_status_i  (ring_status),
+      .mc_drop_i      (mc_drop)
   );
 
   // narrow counter for the saturation check
@@ -127,6 +143,48 @@ module tb_mtm_regs;
       gate_wait++;
     end
   end
+
+  // pool model for ring size writes, answers ring_delay cycles after the request appears
+  int unsigned    ring_delay;
+  bit             ring_refuse;
+  int unsigned    ring_wait;
+  bit             ring_answered;
+  int unsigned    ring_requests;
+  ring_size_req_t ring_seen;
+
+  always @(negedge clk) begin
+    ring_rsp = '0;
+    if (!ring_req.valid) begin
+      ring_wait     = 0;
+      ring_answered = 1'b0;
+    end else if (!ring_answered) begin
+      if (ring_wait == 0) begin
+        ring_requests++;
+        ring_seen = ring_req;
+      end
+      if (ring_wait == ring_delay) begin
+        ring_rsp = '{done: 1'b1, error: ring_refuse};
+        ring_answered = 1'b1;
+      end
+      ring_wait++;
+    end
+  end
+
+  task automatic ring_write(input word_t wdata, input int unsigned delay, input bit refuse,
+                            input ring_size_e expected_size);
+    word_t rdata;
+    bit err;
+    int unsigned waits;
+    int unsigned requests_before;
+    ring_delay = delay;
+    ring_refuse = refuse;
+    requests_before = ring_requests;
+    apb(1'b1, AddrRingCfg, wdata, 4'b1111, rdata, err, waits);
+    if (err != refuse || waits != delay + 1 || ring_requests != requests_before + 1 ||
+        ring_seen.size !== expected_size)
+      $fatal(1, "RING_CFG write %h: err %0d waits %0d requests %0d size %0d", wdata, err, waits,
+             ring_requests - requests_before, ring_seen.size);
+  endtask
 
   // APB master
   task automatic apb(input bit write, input logic [ApbAddrW-1:0] addr, input word_t wdata,
@@ -271,6 +329,23 @@ module tb_mtm_regs;
     pool_status.in_use = seg_count_t'(value);
   endfunction
 
+  function automatic void set_ring(int unsigned words, int unsigned descs);
+    occupancy[RingKey] = words;
+    occupancy[DescKey] = descs;
+    ring_status.words = ring_vpos_t'(words);
+    ring_status.descs = desc_count_t'(descs);
+  endfunction
+
+  function automatic void set_ring_flags(ring_size_e size, bit change, bit empty);
+    ring_status.size = size;
+    ring_status.change = change;
+    ring_status.empty = empty;
+  endfunction
+
+  function automatic word_t ring_status_word();
+    return {28'd0, ring_status.empty, ring_status.change, ring_status.size};
+  endfunction
+
   function automatic word_t distinct_occupancy(int unsigned queue);
     return word_t'(3 * queue + 1 + ((queue % 2) << 14));
   endfunction
@@ -291,6 +366,9 @@ module tb_mtm_regs;
         if ($urandom_range(5) == 0) set_occupancy(q, random_occupancy());
       end
       if ($urandom_range(5) == 0) set_in_use($urandom_range(NumPoolSegs));
+      if ($urandom_range(5) == 0) set_ring($urandom_range(MaxRingWords), $urandom_range(NumDescs));
+      if ($urandom_range(5) == 0)
+        set_ring_flags(ring_size_e'($urandom_range(2)), 1'($urandom_range(1)), 1'($urandom_range(1)));
     end
   end
 
@@ -299,6 +377,7 @@ module tb_mtm_regs;
   // and reset moves start to the first cycle out of reset.
   longint      cycle;
   int unsigned history       [longint];
+  word_t       status_history[longint];
   longint      mark_start    [NumMarks];
   pool_cfg_t   cfg_model;
   bit          read_pending;
@@ -322,6 +401,8 @@ module tb_mtm_regs;
   // mark index of a watermark address, -1 for any other
   function automatic int mark_of(logic [ApbAddrW-1:0] addr);
     if (addr == AddrPoolWatermark) return PoolKey;
+    if (addr == AddrRingWatermark) return RingKey;
+    if (addr == AddrDescWatermark) return DescKey;
     if (int'(addr) >= 32'h0200 && int'(addr) < 32'h0200 + 4 * NumQueues && addr[1:0] == 2'b00) begin
       return (int'(addr) - 32'h0200) >> 2;
     end
@@ -348,6 +429,7 @@ module tb_mtm_regs;
       end
     end else begin
       for (int unsigned k = 0; k < NumMarks; k++) history[history_key(cycle, k)] = occupancy[k];
+      status_history[cycle] = ring_status_word();
       if (pool_cfg !== cfg_model) begin
         $fatal(1, "cycle %0d: pool_cfg_o %p, expected %p", cycle, pool_cfg, cfg_model);
       end
@@ -363,6 +445,10 @@ module tb_mtm_regs;
               word_t'(history[history_key(cycle-1, PoolKey)]) : '0;
         end else if (paddr == AddrPoolCfg) begin
           read_expected = {15'd0, cfg_model.enable, 6'd0, cfg_model.threshold};
+        end else if (paddr == AddrRingStatus && status_history.exists(cycle - 1)) begin
+          read_expected = status_history[cycle-1];
+        end else if (paddr == AddrRingCfg && status_history.exists(cycle - 1)) begin
+          read_expected = status_history[cycle-1] & 32'h3;
         end else begin
           read_modelled = 1'b0;
         end
@@ -411,6 +497,12 @@ module tb_mtm_regs;
     release_pos  = '0;
     pool_status  = '0;
     random_drive = 1'b0;
+    mc_drop      = '0;
+    ring_status  = '0;
+    set_ring_flags(RingFull, 1'b1, 1'b1);
+    ring_delay   = 0;
+    ring_refuse  = 1'b0;
+    ring_requests = 0;
 
     // reset, with the bus trying to access
     rst_raw_n    = 1'b0;
@@ -421,7 +513,8 @@ module tb_mtm_regs;
     penable = 1'b1;
     repeat (3) begin
       @(negedge clk);
-      if (pready !== 1'b0 || pslverr !== 1'b0 || gate_req.valid !== 1'b0) begin
+      if (pready !== 1'b0 || pslverr !== 1'b0 || gate_req.valid !== 1'b0 ||
+          ring_req.valid !== 1'b0) begin
         $fatal(1, "PREADY, PSLVERR or gate request high in reset");
       end
     end
@@ -447,7 +540,11 @@ module tb_mtm_regs;
     expect_read(stream_addr(NumStreams - 1), '0);
     expect_read(ing_count_addr(0, 0), '0);
     expect_read(ing_count_addr(NumPorts - 1, $bits(ing_evt_t) - 1), '0);
-    expect_read(egr_count_addr(NumPorts - 1, $bits(egr_evt_t) - 1), '0);
+    expect_read(egr_count_addr(NumPorts - 1, EgrCounters - 1), '0);
+    expect_read(AddrRingCfg, 32'h2);
+    expect_read(AddrRingStatus, 32'hE);
+    expect_read(AddrRingWatermark, '0);
+    expect_read(AddrDescWatermark, '0);
 
     // enables
     expect_write(AddrIngressEn, 32'hffff_a5a5, 4'b1111, 1'b0);
@@ -483,20 +580,20 @@ module tb_mtm_regs;
     expect_read(16'h0004, ExpectedBuild);
     expect_read_error(16'h0002);
     expect_read_error(16'h0009);
-    expect_read_error(16'h001c);
+    expect_read_error(16'h002c);
     expect_read_error(16'h00fc);
     expect_read_error(queue_mark_addr(NumQueues));
     expect_read_error(16'h0280);
     expect_read_error(16'h02fc);
     expect_read_error(ing_count_addr(0, $bits(ing_evt_t)));
     expect_read_error(16'h103c);
-    expect_read_error(egr_count_addr(0, $bits(egr_evt_t)));
+    expect_read_error(egr_count_addr(0, EgrCounters));
     expect_read_error(16'h107c);
     expect_read_error(ing_count_addr(NumPorts, 0));
     expect_read_error(16'h4000);
     expect_read_error(gate_addr(NumPorts, 0));
     expect_read_error(16'hfffc);
-    expect_write(16'h001c, 32'h1, 4'b1111, 1'b1);
+    expect_write(16'h002c, 32'h1, 4'b1111, 1'b1);
     expect_write(queue_mark_addr(NumQueues), 32'h1, 4'b1111, 1'b1);
     expect_read(AddrIngressEn, 32'hffff_a5a5 & PortMask);
 
@@ -507,11 +604,13 @@ module tb_mtm_regs;
     expect_read(ing_count_addr(2, 4), 32'd0);
     @(negedge clk);
     egr_evt[NumPorts-1] = '1;
+    mc_drop[NumPorts-1] = 1'b1;
     ing_evt[0] = '1;
     @(negedge clk);
     egr_evt = '0;
+    mc_drop = '0;
     ing_evt = '0;
-    for (int unsigned i = 0; i < $bits(egr_evt_t); i++) begin
+    for (int unsigned i = 0; i < EgrCounters; i++) begin
       expect_read(egr_count_addr(NumPorts - 1, i), 32'd1);
     end
     for (int unsigned i = 0; i < $bits(ing_evt_t); i++) expect_read(ing_count_addr(0, i), 32'd1);
@@ -556,8 +655,18 @@ module tb_mtm_regs;
         egr_evt[5] = '0;
       end
     end
+    repeat (McDropIndex + 1) begin
+      @(negedge clk);
+      mc_drop[5] = 1'b1;
+      @(negedge clk);
+      mc_drop[5] = 1'b0;
+    end
     for (int unsigned i = 0; i < $bits(ing_evt_t); i++) expect_read(ing_count_addr(5, i), i + 1);
-    for (int unsigned i = 0; i < $bits(egr_evt_t); i++) expect_read(egr_count_addr(5, i), i + 1);
+    for (int unsigned i = 0; i < EgrCounters; i++) expect_read(egr_count_addr(5, i), i + 1);
+    expect_read(egr_count_addr(4, McDropIndex), '0);
+    expect_read(egr_count_addr(6, McDropIndex), '0);
+    expect_write(egr_count_addr(5, McDropIndex), 32'h0, 4'b1111, 1'b0);
+    expect_read(egr_count_addr(5, McDropIndex), '0);
     expect_read(ing_count_addr(4, 0), '0);
     expect_read(ing_count_addr(6, 13), '0);
 
@@ -593,6 +702,44 @@ module tb_mtm_regs;
     if (gate_requests != 3) $fatal(1, "%0d gate requests, expected 3", gate_requests);
     expect_write(gate_addr(0, 32'h24), 32'h1, 4'b0111, 1'b1);
     if (gate_requests != 3) $fatal(1, "partial write forwarded to the gate");
+
+    // ring size writes wait for the pool, refused values and read-only status
+    ring_write(32'h0000_0001, 0, 1'b0, RingHalf);
+    ring_write(32'h0000_0000, 1, 1'b0, RingOff);
+    ring_write(32'h0000_0002, 2, 1'b1, RingFull);
+    ring_write(32'hffff_fff1, 2, 1'b0, RingHalf);
+    ring_write(32'h0000_0002, 0, 1'b1, RingFull);
+    begin
+      int unsigned requests_before;
+      requests_before = ring_requests;
+      expect_write(AddrRingCfg, 32'h3, 4'b1111, 1'b1);
+      expect_write(AddrRingCfg, 32'hffff_ffff, 4'b1111, 1'b1);
+      expect_write(AddrRingCfg, 32'h1, 4'b0111, 1'b1);
+      expect_write(AddrRingStatus, 32'h1, 4'b1111, 1'b1);
+      if (ring_requests != requests_before) $fatal(1, "refused RING_CFG write reached the pool");
+    end
+    @(negedge clk);
+    set_ring_flags(RingHalf, 1'b0, 1'b1);
+    @(negedge clk);
+    expect_read(AddrRingCfg, 32'h1);
+    expect_read(AddrRingStatus, 32'h9);
+    @(negedge clk);
+    set_ring_flags(RingOff, 1'b1, 1'b0);
+    @(negedge clk);
+    expect_read(AddrRingStatus, 32'h4);
+    expect_read(AddrRingCfg, 32'h0);
+    @(negedge clk);
+    set_ring_flags(RingFull, 1'b1, 1'b1);
+    set_ring(MaxRingWords, NumDescs);
+    @(negedge clk);
+    set_ring(3, 1);
+    expect_read(AddrRingWatermark, word_t'(MaxRingWords));
+    expect_read(AddrDescWatermark, word_t'(NumDescs));
+    expect_write(AddrRingWatermark, '0, '1, 1'b0);
+    expect_read(AddrRingWatermark, 32'd3);
+    expect_read(AddrDescWatermark, word_t'(NumDescs));
+    expect_write(AddrDescWatermark, '0, '1, 1'b0);
+    expect_read(AddrDescWatermark, 32'd1);
 
     // pool configuration
     expect_read(AddrPoolCfg, PoolCfgReset);
@@ -715,12 +862,22 @@ module tb_mtm_regs;
     repeat (600) begin
       int unsigned pick;
       logic [ApbAddrW-1:0] addr;
-      pick = $urandom_range(NumQueues + 2);
-      addr = (pick < NumQueues) ?
-          queue_mark_addr(pick) : (pick == NumQueues) ? AddrPoolWatermark : AddrPoolStatus;
-      if ($urandom_range(3) == 0) begin
+      pick = $urandom_range(NumQueues + 5);
+      case (pick - NumQueues)
+        0: addr = AddrPoolWatermark;
+        1: addr = AddrPoolStatus;
+        2: addr = AddrRingWatermark;
+        3: addr = AddrDescWatermark;
+        4: addr = AddrRingStatus;
+        5: addr = AddrRingCfg;
+        default: addr = queue_mark_addr(pick);
+      endcase
+      if (addr == AddrRingCfg) begin
+        apb(1'b0, addr, '0, '0, rdata, err, waits);
+      end else if ($urandom_range(3) == 0) begin
         apb(1'b1, addr, $urandom, '1, rdata, err, waits);
-        if (err != (addr == AddrPoolStatus)) $fatal(1, "write %h: err %0d", addr, err);
+        if (err != (addr == AddrPoolStatus || addr == AddrRingStatus))
+          $fatal(1, "write %h: err %0d", addr, err);
       end else begin
         apb(1'b0, addr, '0, '0, rdata, err, waits);
       end
