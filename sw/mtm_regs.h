@@ -28,10 +28,31 @@
 #define MTM_POOL_STATUS_IN_USE_MASK 0x0000003Fu
 #define MTM_POOL_STATUS_IN_USE_SHIFT 0u
 
+/* multicast ring, a size write waits for the reservation pipeline */
+#define MTM_RING_CFG              0x001Cu
+#define MTM_RING_CFG_RESET        0x00000002u
+#define MTM_RING_CFG_SIZE_MASK    0x00000003u
+#define MTM_RING_CFG_SIZE_SHIFT   0u
+#define MTM_RING_SIZE_OFF         0u
+#define MTM_RING_SIZE_HALF        1u
+#define MTM_RING_SIZE_FULL        2u
+#define MTM_RING_STATUS           0x0020u
+#define MTM_RING_STATUS_RESET     0x0000000Eu
+#define MTM_RING_STATUS_SIZE_MASK 0x00000003u
+#define MTM_RING_STATUS_SIZE_SHIFT 0u
+#define MTM_RING_STATUS_CHANGE    0x00000004u
+#define MTM_RING_STATUS_EMPTY     0x00000008u
+
 /* watermarks, any write restarts */
 #define MTM_POOL_WATERMARK        0x0018u
 #define MTM_POOL_WATERMARK_IN_USE_MASK 0x0000003Fu
 #define MTM_POOL_WATERMARK_IN_USE_SHIFT 0u
+#define MTM_RING_WATERMARK        0x0024u
+#define MTM_RING_WATERMARK_WORDS_MASK 0x00003FFFu
+#define MTM_RING_WATERMARK_WORDS_SHIFT 0u
+#define MTM_DESC_WATERMARK        0x0028u
+#define MTM_DESC_WATERMARK_IN_USE_MASK 0x000003FFu
+#define MTM_DESC_WATERMARK_IN_USE_SHIFT 0u
 #define MTM_QUEUE_WATERMARK(q)    (0x0200u + 4u * (uint32_t)(q))
 #define MTM_QUEUE_WATERMARK_WORDS_MASK 0x0001FFFFu
 #define MTM_QUEUE_WATERMARK_WORDS_SHIFT 0u
@@ -70,7 +91,8 @@ enum mtm_egr_counter {
   MTM_EGR_UNDERRUN = 1,
   MTM_EGR_CT_SKIPPED = 2,
   MTM_EGR_CT_ERRORED = 3,
-  MTM_EGR_FRAME_OUT = 4
+  MTM_EGR_FRAME_OUT = 4,
+  MTM_EGR_MC_DROP = 5
 };
 
 /* gate window of port p */
