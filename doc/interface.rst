@@ -515,8 +515,9 @@ bitmap of N bits, one for each destination that still has to read the frame.
    * - formal
      - 8
 
-The large build's table covers a full ring of minimum frames (8192 / 17
-words). Descriptors are allocated in circular order, index 0 first after reset,
+The table covers a full ring of minimum frames (8192 / 17 words in the large
+build, 4096 / 17 in the small build), so in the product builds the ring runs
+out of room before it runs out of descriptors. Descriptors are allocated in circular order, index 0 first after reset,
 and freed in the same order. A descriptor is in use from the cycle after the
 decision that allocates it until the ring frees it.
 
@@ -556,7 +557,9 @@ A reference is one word in a best-effort queue:
 Reservation of a multicast frame
 """"""""""""""""""""""""""""""""
 
-A multicast request is acknowledged in cycle a only when none of the queues
+A destination bit may name the ingress port of the frame itself, and that
+destination is handled like any other. A multicast request is acknowledged in
+cycle a only when none of the queues
 named by its destination bits holds a pending reference in cycle a and no
 multicast request in the pipeline in cycle a names any of them. Otherwise the
 round robin passes over the request in that cycle as if the port had no
@@ -722,11 +725,13 @@ bank to come round (ceil(N x 125 / 256) words), the three cycles of read
 latency and the four words of lead. A ring frame read under this rule at
 either ring size never underruns.
 
-When the egress has issued the read of the last word of a ring frame, or drops
-the frame as too long, it clears its bit in the frame's descriptor in the next
-cycle, and the release position of its best-effort queue passes the reference
-in that cycle. A ring frame that is put back for a scheduled frame is read
-again from its header and clears nothing until it is finished.
+The egress clears its bit in the frame's descriptor in the cycle after the
+later of two cycles, the one in which it issues the read of the frame's last
+word and the one in which it presents the frame's first beat. A frame dropped
+as too long is cleared in the cycle after the drop. The release position of
+its best-effort queue passes the reference in the cycle of the clear. A ring
+frame is put back for a scheduled frame only before it starts, so it is read
+again from its header and a put-back never follows the clear.
 
 Scheduled frames
 ^^^^^^^^^^^^^^^^
@@ -1318,7 +1323,8 @@ of read-only registers complete normally.
      - POOL_STATUS
      - RO
      - 0
-     - [5:0] IN_USE, pool segments held by all queues
+     - [5:0] IN_USE, pool segments held by all queues, the ring's segments not
+       counted
    * - 0x0018
      - POOL_WATERMARK
      - RW
