@@ -20,6 +20,7 @@ rtl/mtm_egress_pkg.sv
 rtl/mtm_egress_fifo.sv
 rtl/mtm_egress_out.sv
 rtl/mtm_egress_runs.sv
+rtl/mtm_egress_ring.sv
 rtl/mtm_egress_reader.sv
 rtl/mtm_egress.sv
 rtl/mtm_gate_timebase.sv

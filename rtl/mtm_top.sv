@@ -83,6 +83,26 @@ module mtm_top
   seg_t [NumPorts-1:0] pool_idle_seg;
   seg_count_t [NumPorts-1:0] pool_held;
 
+  // multicast ring
+  ring_size_req_t ring_size_req;
+  ring_size_rsp_t ring_size_rsp;
+  ring_status_t ring_status;
+  ring_size_e ring_size;
+  ring_vpos_t ring_rsv;
+  ring_vpos_t ring_room;
+  ring_vpos_t ring_frontier;
+  logic desc_free;
+  desc_t desc_next;
+  logic rsv_hold;
+  logic rsv_busy;
+  ring_alloc_t ring_alloc;
+  portmap_t ref_return;
+  seg_t [NumPorts-1:0] ref_return_seg;
+  desc_clear_t [NumPorts-1:0] desc_clear;
+  portmap_t mc_drop;
+  bank_cmd_t [NumPorts-1:0] ref_wr_cmd;
+  word_t [NumPorts-1:0] ref_wr_data;
+
   // egress to gate
   gate_query_t [NumPorts-1:0] gate_query;
   gate_status_t [NumPorts-1:0] gate_status;
@@ -95,29 +115,33 @@ module mtm_top
   );
 
   mtm_regs u_regs (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .psel_i       (psel_i),
-      .penable_i    (penable_i),
-      .pwrite_i     (pwrite_i),
-      .paddr_i      (paddr_i),
-      .pwdata_i     (pwdata_i),
-      .pstrb_i      (pstrb_i),
-      .pprot_i      (pprot_i),
-      .pready_o     (pready_o),
-      .prdata_o     (prdata_o),
-      .pslverr_o    (pslverr_o),
-      .stream_cfg_o (stream_cfg),
-      .ingress_en_o (ingress_en),
-      .egress_en_o  (egress_en),
-      .ing_evt_i    (ing_evt),
-      .egr_evt_i    (egr_evt),
-      .gate_req_o   (gate_req),
-      .gate_rsp_i   (gate_rsp),
-      .pool_cfg_o   (pool_cfg),
-      .pool_status_i(pool_status),
-      .rsv_ptr_i    (rsv_ptr),
-      .release_i    (release_vpos)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .pprot_i        (pprot_i),
+      .pready_o       (pready_o),
+      .prdata_o       (prdata_o),
+      .pslverr_o      (pslverr_o),
+      .stream_cfg_o   (stream_cfg),
+      .ingress_en_o   (ingress_en),
+      .egress_en_o    (egress_en),
+      .ing_evt_i      (ing_evt),
+      .egr_evt_i      (egr_evt),
+      .gate_req_o     (gate_req),
+      .gate_rsp_i     (gate_rsp),
+      .pool_cfg_o     (pool_cfg),
+      .pool_status_i  (pool_status),
+      .rsv_ptr_i      (rsv_ptr),
+      .release_i      (release_vpos),
+      .ring_size_req_o(ring_size_req),
+      .ring_size_rsp_i(ring_size_rsp),
+      .ring_status_i  (ring_status),
+      .mc_drop_i      (mc_drop)
   );
 
   // ingress ports
@@ -177,35 +201,66 @@ module mtm_top
       .pool_link_seg_o  (pool_link_seg),
       .pool_link_o      (pool_link_value),
       .pool_idle_free_o (pool_idle_free),
-      .pool_idle_seg_o  (pool_idle_seg)
+      .pool_idle_seg_o  (pool_idle_seg),
+      .egress_en_i      (egress_en),
+      .ring_size_i      (ring_size),
+      .ring_rsv_i       (ring_rsv),
+      .ring_room_i      (ring_room),
+      .desc_free_i      (desc_free),
+      .desc_next_i      (desc_next),
+      .rsv_hold_i       (rsv_hold),
+      .rsv_busy_o       (rsv_busy),
+      .ring_alloc_o     (ring_alloc),
+      .ref_return_o     (ref_return),
+      .ref_return_seg_o (ref_return_seg),
+      .mc_drop_o        (mc_drop),
+      .ring_frontier_o  (ring_frontier),
+      .ref_wr_cmd_o     (ref_wr_cmd),
+      .ref_wr_data_o    (ref_wr_data)
   );
 
   mtm_pool u_pool (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .free_valid_o(pool_free_valid),
-      .free_seg_o  (pool_free_seg),
-      .grant_i     (pool_grant),
-      .grant_port_i(pool_grant_port),
-      .link_set_i  (pool_link_set),
-      .link_seg_i  (pool_link_seg),
-      .link_i      (pool_link_value),
-      .read_evt_i  (be_read_evt),
-      .idle_free_i (pool_idle_free),
-      .idle_seg_i  (pool_idle_seg),
-      .link_o      (pool_link),
-      .held_o      (pool_held),
-      .status_o    (pool_status)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .free_valid_o    (pool_free_valid),
+      .free_seg_o      (pool_free_seg),
+      .grant_i         (pool_grant),
+      .grant_port_i    (pool_grant_port),
+      .link_set_i      (pool_link_set),
+      .link_seg_i      (pool_link_seg),
+      .link_i          (pool_link_value),
+      .read_evt_i      (be_read_evt),
+      .idle_free_i     (pool_idle_free),
+      .idle_seg_i      (pool_idle_seg),
+      .link_o          (pool_link),
+      .held_o          (pool_held),
+      .status_o        (pool_status),
+      .ring_size_req_i (ring_size_req),
+      .ring_size_rsp_o (ring_size_rsp),
+      .rsv_hold_o      (rsv_hold),
+      .rsv_busy_i      (rsv_busy),
+      .ring_size_o     (ring_size),
+      .ring_rsv_o      (ring_rsv),
+      .ring_room_o     (ring_room),
+      .desc_free_o     (desc_free),
+      .desc_next_o     (desc_next),
+      .ring_alloc_i    (ring_alloc),
+      .ref_return_i    (ref_return),
+      .ref_return_seg_i(ref_return_seg),
+      .desc_clear_i    (desc_clear),
+      .ring_status_o   (ring_status)
   );
 
   mtm_bankarray u_bankarray (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .wr_cmd_i (wr_cmd),
-      .wr_data_i(wr_data),
-      .rd_cmd_i (rd_cmd),
-      .rd_busy_o(rd_busy),
-      .rd_data_o(rd_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .wr_cmd_i     (wr_cmd),
+      .wr_data_i    (wr_data),
+      .ref_wr_cmd_i (ref_wr_cmd),
+      .ref_wr_data_i(ref_wr_data),
+      .rd_cmd_i     (rd_cmd),
+      .rd_busy_o    (rd_busy),
+      .rd_data_o    (rd_data)
   );
 
   // egress ports
@@ -228,6 +283,9 @@ module mtm_top
         .link_i          (pool_link),
         .be_idle_return_i(be_idle_return[p]),
         .be_idle_o       (be_idle[p]),
+        .ring_size_i     (ring_size),
+        .ring_frontier_i (ring_frontier),
+        .desc_clear_o    (desc_clear[p]),
         .be_read_evt_o   (be_read_evt[p]),
         .be_release_o    (release_vpos[BeQueue]),
         .sched_release_o (release_vpos[SchedQueue]),
