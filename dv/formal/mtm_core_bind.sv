@@ -16,5 +16,10 @@ bind mtm_top mtm_core_checker u_core_checker (
     .pool_free_seg_i  (pool_free_seg),
     .pool_idle_free_i (pool_idle_free),
     .pool_idle_seg_i  (pool_idle_seg),
-    .egr_evt_i        (egr_evt)
+    .egr_evt_i        (egr_evt),
+    .ref_wr_cmd_i     (ref_wr_cmd),
+    .ref_wr_data_i    (ref_wr_data),
+    .ring_size_i      (ring_size),
+    .ring_rsv_i       (ring_rsv),
+    .ring_status_i    (ring_status)
 );

@@ -22,7 +22,12 @@ module mtm_core_checker
     input seg_t                           pool_free_seg_i,
     input logic         [   NumPorts-1:0] pool_idle_free_i,
     input seg_t         [   NumPorts-1:0] pool_idle_seg_i,
-    input egr_evt_t     [   NumPorts-1:0] egr_evt_i
+    input egr_evt_t     [   NumPorts-1:0] egr_evt_i,
+    input bank_cmd_t    [   NumPorts-1:0] ref_wr_cmd_i,
+    input word_t        [   NumPorts-1:0] ref_wr_data_i,
+    input ring_size_e                     ring_size_i,
+    input ring_vpos_t                     ring_rsv_i,
+    input ring_status_t                   ring_status_i
 );
 
   localparam int unsigned WaitW = $clog2(GrantBound + 2);
@@ -30,6 +35,15 @@ module mtm_core_checker
 
   function automatic logic pool_bank(bank_t bank);
     return int'(bank) >= NumFixedBanks;
+  endfunction
+
+  function automatic logic ring_bank(bank_t bank);
+    return int'(bank) >= NumBanks - int'(ring_banks(ring_size_i));
+  endfunction
+
+  // pool bank of a segment that a queue can hold
+  function automatic logic seg_bank(bank_t bank);
+    return pool_bank(bank) && !ring_bank(bank);
   endfunction
 
   function automatic seg_t seg_of_bank(bank_t bank);
@@ -57,6 +71,11 @@ module mtm_core_checker
   port_t [NumPoolSegs-1:0] seg_owner_q;
   logic [NumPoolSegs-1:0] seg_dropped_q;
   port_t [NumPorts-1:0] be_dest_q;
+  ring_vpos_t ring_release_q;
+  ring_vpos_t ring_release;
+
+  // ring words are held from their write until the ring release position passes them
+  assign ring_release = ring_rsv_i - ring_status_i.words;
 
   logic [NumPoolSegs-1:0] seg_unread;
   int unsigned held_count[NumPorts];
@@ -93,6 +112,7 @@ module mtm_core_checker
       seg_owner_q <= '0;
       seg_dropped_q <= '0;
       be_dest_q <= '0;
+      ring_release_q <= '0;
     end else begin
       // release by position
       for (int unsigned q = NumPorts; q < NumQueues; q++) begin
@@ -101,6 +121,10 @@ module mtm_core_checker
         end
       end
       release_q <= release_i;
+      for (ring_vpos_t v = ring_release_q; v != ring_release; v++) begin
+        held_q[ring_place(ring_size_i, v).bank][ring_place(ring_size_i, v).row] <= 1'b0;
+      end
+      ring_release_q <= ring_release;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (fix_count_t c = fixed_release_q[p]; c != be_read_evt_i[p].fixed_release; c++) begin
           held_q[fixed_bank(queue_of(ClassBestEffort, port_t'(p)), vpos_t'(c))][fixed_row(
@@ -152,6 +176,11 @@ module mtm_core_checker
           read_q[wr_cmd_i[p].bank][wr_cmd_i[p].row]   <= 1'b0;
           shadow_q[wr_cmd_i[p].bank][wr_cmd_i[p].row] <= wr_req_i[p].data;
         end
+        if (ref_wr_cmd_i[p].en) begin
+          held_q[ref_wr_cmd_i[p].bank][ref_wr_cmd_i[p].row]   <= 1'b1;
+          read_q[ref_wr_cmd_i[p].bank][ref_wr_cmd_i[p].row]   <= 1'b0;
+          shadow_q[ref_wr_cmd_i[p].bank][ref_wr_cmd_i[p].row] <= ref_wr_data_i[p];
+        end
         expect_valid_q[p] <= {expect_valid_q[p][ReadLatency-2:0], rd_cmd_i[p].en};
         expect_q[p] <= {expect_q[p][ReadLatency-2:0], shadow_q[rd_cmd_i[p].bank][rd_cmd_i[p].row]};
 
@@ -168,9 +197,10 @@ module mtm_core_checker
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     // words are neither lost nor duplicated
-    `MTM_ASSERT(
-        WriteOnFreeWord,
-        wr_cmd_i[p].en && !wr_req_i[p].rewrite |-> !held_q[wr_cmd_i[p].bank][wr_cmd_i[p].row])
+    `MTM_ASSERT(WriteOnFreeWord,
+                (wr_cmd_i[p].en && !wr_req_i[p].rewrite |->
+                 !held_q[wr_cmd_i[p].bank][wr_cmd_i[p].row]) and
+                (ref_wr_cmd_i[p].en |-> !held_q[ref_wr_cmd_i[p].bank][ref_wr_cmd_i[p].row]))
     `MTM_ASSERT(RewriteOnHeldHeader,
                 wr_cmd_i[p].en && wr_req_i[p].rewrite |-> held_q[wr_cmd_i[p].bank][wr_cmd_i[p].row])
     `MTM_ASSERT(ReadHeldWord, rd_cmd_i[p].en |-> held_q[rd_cmd_i[p].bank][rd_cmd_i[p].row])
@@ -182,21 +212,34 @@ module mtm_core_checker
     `MTM_ASSERT(WriteOwnClassBank,
                 wr_cmd_i[p].en && !pool_bank(wr_cmd_i[p].bank) |->
                 bank_of_class(wr_cmd_i[p].bank, wr_req_i[p].cls))
+    // ring banks take best-effort frames of any port, and a reference lies in its queue's banks
     `MTM_ASSERT(WriteOwnSegment,
-                wr_cmd_i[p].en && pool_bank(wr_cmd_i[p].bank) |->
-                wr_req_i[p].cls == ClassBestEffort && seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] &&
-                seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p])
+                (wr_cmd_i[p].en && pool_bank(wr_cmd_i[p].bank) |->
+                 wr_req_i[p].cls == ClassBestEffort && (ring_bank(wr_cmd_i[p].bank) ||
+                 (seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] &&
+                  seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p]))) and
+                (ref_wr_cmd_i[p].en |->
+                 (seg_bank(ref_wr_cmd_i[p].bank) &&
+                  seg_held_q[seg_of_bank(ref_wr_cmd_i[p].bank)] &&
+                  seg_owner_q[seg_of_bank(ref_wr_cmd_i[p].bank)] == port_t'(p)) ||
+                 bank_of_class(ref_wr_cmd_i[p].bank, ClassBestEffort) &&
+                 (int'(ref_wr_cmd_i[p].bank) >> FixedShift) == p))
     `MTM_ASSERT(ReadOwnSegment,
-                rd_cmd_i[p].en && pool_bank(rd_cmd_i[p].bank) |->
+                rd_cmd_i[p].en && seg_bank(rd_cmd_i[p].bank) |->
                 seg_held_q[seg_of_bank(rd_cmd_i[p].bank)] &&
                 seg_owner_q[seg_of_bank(rd_cmd_i[p].bank)] == port_t'(p))
     for (genvar o = 0; o < NumPorts; o++) begin : g_pair
       `MTM_ASSERT(NoWriteOnReadBank,
-                  wr_cmd_i[p].en && rd_cmd_i[o].en |-> wr_cmd_i[p].bank != rd_cmd_i[o].bank)
-      if (o > p) begin : g_write
-        `MTM_ASSERT(OneWritePerBank,
-                    wr_cmd_i[p].en && wr_cmd_i[o].en |-> wr_cmd_i[p].bank != wr_cmd_i[o].bank)
-      end
+                  (wr_cmd_i[p].en && rd_cmd_i[o].en |-> wr_cmd_i[p].bank != rd_cmd_i[o].bank) and
+                  (ref_wr_cmd_i[p].en && rd_cmd_i[o].en |->
+                   ref_wr_cmd_i[p].bank != rd_cmd_i[o].bank))
+      `MTM_ASSERT(OneWritePerBank,
+                  (o > p && wr_cmd_i[p].en && wr_cmd_i[o].en |->
+                   wr_cmd_i[p].bank != wr_cmd_i[o].bank) and
+                  (o > p && ref_wr_cmd_i[p].en && ref_wr_cmd_i[o].en |->
+                   ref_wr_cmd_i[p].bank != ref_wr_cmd_i[o].bank) and
+                  (wr_cmd_i[p].en && ref_wr_cmd_i[o].en |->
+                   wr_cmd_i[p].bank != ref_wr_cmd_i[o].bank))
     end
 
     // A segment is released only by its holder and with every word read. A segment that held a
