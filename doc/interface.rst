@@ -559,12 +559,11 @@ Reservation of a multicast frame
 
 A destination bit may name the ingress port of the frame itself, and that
 destination is handled like any other. A multicast request is acknowledged in
-cycle a only when none of the queues
-named by its destination bits holds a pending reference in cycle a and no
-multicast request in the pipeline in cycle a names any of them. Otherwise the
-round robin passes over the request in that cycle as if the port had no
-request, and the request waits for the port's next turn, so it never holds the
-pipeline. An acknowledged multicast request is decided in cycle y = a + 2, by
+cycle a only when none of the queues named by its destination bits holds a
+pending reference in cycle a and no multicast request in the pipeline in cycle
+a names any of them. Otherwise the round robin passes over the request in that
+cycle as if the port had no request, and the request waits for the port's next
+turn, so it never holds the pipeline. An acknowledged multicast request is decided in cycle y = a + 2, by
 the first of these rules that applies:
 
 #. The ring is off: the frame is dropped and counted (ring_drop).
