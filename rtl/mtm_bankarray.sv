@@ -7,19 +7,32 @@ module mtm_bankarray
     input  logic                     rst_ni,
     input  bank_cmd_t [NumPorts-1:0] wr_cmd_i,
     input  word_t     [NumPorts-1:0] wr_data_i,
+    input  bank_cmd_t [NumPorts-1:0] ref_wr_cmd_i,
+    input  word_t     [NumPorts-1:0] ref_wr_data_i,
     input  bank_cmd_t [NumPorts-1:0] rd_cmd_i,
     output logic      [NumBanks-1:0] rd_busy_o,
     output word_t     [NumPorts-1:0] rd_data_o
 );
 
+  // ingress writers first, then the reference writers of the best-effort queues
+  localparam int unsigned Writers = 2 * NumPorts;
+
+  bank_cmd_t [ Writers-1:0]               write_cmd;
+  word_t     [ Writers-1:0]               write_word;
+
+  assign write_cmd  = {ref_wr_cmd_i, wr_cmd_i};
+  assign write_word = {ref_wr_data_i, wr_data_i};
+
   // command decode
-  logic [NumBanks-1:0][NumPorts-1:0] wr_hit;
-  logic [NumBanks-1:0][NumPorts-1:0] rd_hit;
+  logic      [NumBanks-1:0][ Writers-1:0] wr_hit;
+  logic      [NumBanks-1:0][NumPorts-1:0] rd_hit;
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned w = 0; w < Writers; w++) begin
+        wr_hit[b][w] = write_cmd[w].en && (write_cmd[w].bank == bank_t'(b));
+      end
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        wr_hit[b][p] = wr_cmd_i[p].en && (wr_cmd_i[p].bank == bank_t'(b));
         rd_hit[b][p] = rd_cmd_i[p].en && (rd_cmd_i[p].bank == bank_t'(b));
       end
     end
@@ -44,8 +57,10 @@ module mtm_bankarray
       write_data = '0;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         read_row |= {RowW{rd_hit[b][p]}} & rd_cmd_i[p].row;
-        write_row |= {RowW{wr_hit[b][p]}} & wr_cmd_i[p].row;
-        write_data |= {WordBits{wr_hit[b][p]}} & wr_data_i[p];
+      end
+      for (int unsigned w = 0; w < Writers; w++) begin
+        write_row |= {RowW{wr_hit[b][w]}} & write_cmd[w].row;
+        write_data |= {WordBits{wr_hit[b][w]}} & write_word[w];
       end
     end
 
@@ -108,16 +123,25 @@ module mtm_bankarray
   assign rd_data_o = rd_data_q;
 
   // command checks
+  for (genvar w = 0; w < Writers; w++) begin : g_write_checks
+    `MTM_ASSERT_KNOWN(WriteEnKnown, write_cmd[w].en)
+    `MTM_ASSERT(WriteCmdKnown, write_cmd[w].en |-> !$isunknown({write_cmd[w], write_word[w]}))
+    `MTM_ASSERT(WriteBankInRange, !write_cmd[w].en || (int'(write_cmd[w].bank) < NumBanks))
+  end
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_checks
-    `MTM_ASSERT_KNOWN(WriteEnKnown, wr_cmd_i[p].en)
     `MTM_ASSERT_KNOWN(ReadEnKnown, rd_cmd_i[p].en)
-    `MTM_ASSERT(WriteCmdKnown, wr_cmd_i[p].en |-> !$isunknown({wr_cmd_i[p], wr_data_i[p]}))
     `MTM_ASSERT(ReadCmdKnown, rd_cmd_i[p].en |-> !$isunknown(rd_cmd_i[p]))
-    `MTM_ASSERT(WriteBankInRange, !wr_cmd_i[p].en || (int'(wr_cmd_i[p].bank) < NumBanks))
     `MTM_ASSERT(ReadBankInRange, !rd_cmd_i[p].en || (int'(rd_cmd_i[p].bank) < NumBanks))
   end
 
   `MTM_COVER(AllPortsRead, &rd_en_q)
   `MTM_COVER(ReadBesideWrite, |(rd_busy_o) && |(wr_hit))
+  logic [Writers-1:0] write_en;
+  always_comb begin
+    for (int unsigned w = 0; w < Writers; w++) begin
+      write_en[w] = write_cmd[w].en;
+    end
+  end
+  `MTM_COVER(ReferenceBesideIngress, |write_en[Writers-1:NumPorts] && |write_en[NumPorts-1:0])
 
 endmodule

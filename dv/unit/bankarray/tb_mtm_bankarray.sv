@@ -5,11 +5,16 @@ module tb_mtm_bankarray;
   localparam int unsigned ReadLatency = 2;
   localparam int unsigned HotRows = 4;
   localparam int unsigned Seed = 32'h5eed_0001;
+  localparam int unsigned Writers = 2 * NumPorts;
 
   logic                     clk;
   logic                     rst_n;
   bank_cmd_t [NumPorts-1:0] wr_cmd;
   word_t     [NumPorts-1:0] wr_data;
+  bank_cmd_t [NumPorts-1:0] ref_wr_cmd;
+  word_t     [NumPorts-1:0] ref_wr_data;
+  bank_cmd_t [ Writers-1:0] write_cmd;
+  word_t     [ Writers-1:0] write_data;
   bank_cmd_t [NumPorts-1:0] rd_cmd;
   logic      [NumBanks-1:0] rd_busy;
   word_t     [NumPorts-1:0] rd_data;
@@ -19,6 +24,8 @@ module tb_mtm_bankarray;
       .rst_ni   (rst_n),
       .wr_cmd_i (wr_cmd),
       .wr_data_i(wr_data),
+      .ref_wr_cmd_i (ref_wr_cmd),
+      .ref_wr_data_i(ref_wr_data),
       .rd_cmd_i (rd_cmd),
       .rd_busy_o(rd_busy),
       .rd_data_o(rd_data)
@@ -40,6 +47,8 @@ module tb_mtm_bankarray;
   int unsigned reads_checked;
   int unsigned writes_done;
   int unsigned read_after_write;
+  int unsigned reference_writes;
+  int unsigned both_kinds;
 
   function automatic row_t pick_row();
     if ($urandom_range(3) != 0) return row_t'($urandom_range(HotRows - 1));
@@ -55,6 +64,8 @@ module tb_mtm_bankarray;
     rst_n = 1'b0;
     wr_cmd = '0;
     wr_data = '0;
+    ref_wr_cmd = '0;
+    ref_wr_data = '0;
     rd_cmd = '0;
     wrote_last = '0;
     foreach (exp_valid[i, p]) exp_valid[i][p] = 1'b0;
@@ -97,29 +108,37 @@ module tb_mtm_bankarray;
         end
       end
 
-      // new writes, one per bank and never on a read bank
+      // new writes from ingress and reference writers, one per bank and never on a read bank
       bank_written = '0;
-      for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned w = 0; w < Writers; w++) begin
         bank_t bank;
-        wr_cmd[p] = '0;
-        wr_data[p] = $urandom();
+        write_cmd[w] = '0;
+        write_data[w] = $urandom();
         bank = bank_t'($urandom_range(NumBanks - 1));
         if (cycle < Cycles && $urandom_range(
                 9
-            ) < 6 && !bank_read[bank] && !bank_written[bank]) begin
+            ) < 4 && !bank_read[bank] && !bank_written[bank]) begin
           row_t row;
           row = pick_row();
           bank_written[bank] = 1'b1;
-          wr_cmd[p] = '{en: 1'b1, bank: bank, row: row};
-          model[bank][row] = wr_data[p];
+          write_cmd[w] = '{en: 1'b1, bank: bank, row: row};
+          model[bank][row] = write_data[w];
           if (!written[bank][row]) begin
             written[bank][row] = 1'b1;
             written_bank.push_back(bank);
             written_row.push_back(row);
           end
           writes_done++;
+          if (w >= NumPorts) reference_writes++;
         end
       end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        wr_cmd[p] = write_cmd[p];
+        wr_data[p] = write_data[p];
+        ref_wr_cmd[p] = write_cmd[NumPorts+p];
+        ref_wr_data[p] = write_data[NumPorts+p];
+      end
+      if (write_cmd[NumPorts-1:0] != '0 && write_cmd[Writers-1:NumPorts] != '0) both_kinds++;
       wrote_last = bank_written;
 
       // busy flags follow the reads of this cycle
@@ -129,12 +148,14 @@ module tb_mtm_bankarray;
       end
     end
 
-    if (reads_checked < Cycles || read_after_write == 0) begin
-      $fatal(1, "too little traffic: %0d reads, %0d reads after writes", reads_checked,
-             read_after_write);
+    if (reads_checked < Cycles || read_after_write == 0 || reference_writes < Cycles ||
+        both_kinds < Cycles / 2) begin
+      $fatal(1, "too little traffic: %0d reads, %0d reads after writes, %0d reference writes",
+             reads_checked, read_after_write, reference_writes);
     end
-    $display("PASS tb_mtm_bankarray: %0d writes, %0d reads, %0d reads after a write to the bank",
-             writes_done, reads_checked, read_after_write);
+    $display("%0d writes (%0d by reference writers), %0d reads, %0d reads after a write to the bank",
+             writes_done, reference_writes, reads_checked, read_after_write);
+    $display("PASS");
     $finish;
   end
 
