@@ -32,10 +32,29 @@ module mtm_reserve
     output seg_t                                           pool_link_seg_o,
     output link_t                                          pool_link_o,
     output logic           [ NumPorts-1:0]                 pool_idle_free_o,
-    output seg_t           [ NumPorts-1:0]                 pool_idle_seg_o
+    output seg_t           [ NumPorts-1:0]                 pool_idle_seg_o,
+    input  portmap_t                                       egress_en_i,
+    input  ring_size_e                                     ring_size_i,
+    input  ring_vpos_t                                     ring_rsv_i,
+    input  ring_vpos_t                                     ring_room_i,
+    input  logic                                           desc_free_i,
+    input  desc_t                                          desc_next_i,
+    input  logic                                           rsv_hold_i,
+    output logic                                           rsv_busy_o,
+    output ring_alloc_t                                    ring_alloc_o,
+    output portmap_t                                       ref_return_o,
+    output seg_t           [ NumPorts-1:0]                 ref_return_seg_o,
+    output portmap_t                                       mc_drop_o,
+    output ring_vpos_t                                     ring_frontier_o,
+    output bank_cmd_t      [ NumPorts-1:0]                 ref_wr_cmd_o,
+    output word_t          [ NumPorts-1:0]                 ref_wr_data_o
 );
 
   localparam age_t AgeMax = '1;
+
+  // the age matrix orders the write contexts and then the reference of each best-effort queue
+  localparam int unsigned NumAged = NumContexts + NumPorts;
+  localparam int unsigned Writers = 2 * NumPorts;
 
   // context state, indexed by ctx_of()
   logic      [NumContexts-1:0]                  active_d;
@@ -67,11 +86,24 @@ module mtm_reserve
   bank_cmd_t [   NumPorts-1:0]                  be_word_d;
   bank_cmd_t [   NumPorts-1:0]                  be_word_q;
   bank_cmd_t [   NumPorts-1:0]                  be_following;
+  logic      [   NumPorts-1:0]                  ring_d;
+  logic      [   NumPorts-1:0]                  ring_q;
+
+  // pending reference of each best-effort queue
+  portmap_t                                     ref_pending_d;
+  portmap_t                                     ref_pending_q;
+  vpos_t     [   NumPorts-1:0]                  ref_vpos_d;
+  vpos_t     [   NumPorts-1:0]                  ref_vpos_q;
+  bank_cmd_t [   NumPorts-1:0]                  ref_cmd_d;
+  bank_cmd_t [   NumPorts-1:0]                  ref_cmd_q;
+  word_t     [   NumPorts-1:0]                  ref_data_d;
+  word_t     [   NumPorts-1:0]                  ref_data_q;
 
   vpos_t     [  NumQueues-1:0]                  rsv_ptr_d;
   vpos_t     [  NumQueues-1:0]                  rsv_ptr_q;
 
-  logic      [NumContexts-1:0][NumContexts-1:0] older;
+  logic      [    NumAged-1:0][    NumAged-1:0] older;
+  logic      [    NumAged-1:0]                  aged_new;
   logic      [NumContexts-1:0]                  created;
   port_t     [NumContexts-1:0]                  created_dest;
   vpos_t     [NumContexts-1:0]                  created_base;
@@ -97,6 +129,10 @@ module mtm_reserve
   run_t                                         be_commit_first;
   rsv_t                                         be_commit_split;
   run_t                                         be_commit_second;
+  logic                                         be_commit_ring;
+  portmap_t                                     ref_commit;
+  bank_cmd_t [   NumPorts-1:0]                  ref_place;
+  word_t                                        ref_word_new;
   logic      [   NumPorts-1:0]                  be_writer;
 
   // writes
@@ -105,16 +141,28 @@ module mtm_reserve
   vpos_t     [   NumPorts-1:0]                  wr_vpos;
   bank_cmd_t [   NumPorts-1:0]                  wr_place;
   logic      [   NumPorts-1:0]                  wr_live;
-  bank_t     [   NumPorts-1:0]                  wr_bank;
-  logic      [   NumPorts-1:0][   NumPorts-1:0] wr_older;
+  logic      [   NumPorts-1:0]                  wr_ring;
+  logic      [    Writers-1:0]                  writer_live;
+  bank_t     [    Writers-1:0]                  writer_bank;
+  int unsigned                                  writer_entry    [Writers];
+  logic      [    Writers-1:0][    Writers-1:0] writer_older;
+  logic      [    Writers-1:0]                  writer_grant;
   logic      [   NumPorts-1:0]                  wr_grant;
+  portmap_t                                     ref_grant;
   logic      [NumContexts-1:0]                  ctx_grant;
 
   // frontier and head writer
-  logic      [NumContexts-1:0]                  oldest;
+  logic      [    NumAged-1:0]                  entry_valid;
+  queue_t    [    NumAged-1:0]                  entry_queue;
+  vpos_t     [    NumAged-1:0]                  entry_next;
+  vpos_t     [    NumAged-1:0]                  entry_base;
+  logic      [    NumAged-1:0]                  oldest;
   logic      [  NumQueues-1:0]                  has_writer;
   vpos_t     [  NumQueues-1:0]                  writer_next;
   vpos_t     [  NumQueues-1:0]                  writer_base;
+  logic      [   NumPorts-1:0]                  ring_oldest;
+  logic                                         ring_writer;
+  vpos_t                                        ring_writer_base;
 
   function automatic class_e class_of(int unsigned ctx);
     return (ctx >= NumPorts) ? ClassScheduled : ClassBestEffort;
@@ -185,6 +233,19 @@ module mtm_reserve
       .pool_link_o      (pool_link_o),
       .pool_idle_free_o (pool_idle_free_o),
       .pool_idle_seg_o  (pool_idle_seg_o),
+      .egress_en_i      (egress_en_i),
+      .ring_size_i      (ring_size_i),
+      .ring_rsv_i       (ring_rsv_i),
+      .ring_room_i      (ring_room_i),
+      .desc_free_i      (desc_free_i),
+      .desc_next_i      (desc_next_i),
+      .rsv_hold_i       (rsv_hold_i),
+      .rsv_busy_o       (rsv_busy_o),
+      .ref_pending_i    (ref_pending_q),
+      .ring_alloc_o     (ring_alloc_o),
+      .ref_return_o     (ref_return_o),
+      .ref_return_seg_o (ref_return_seg_o),
+      .mc_drop_o        (mc_drop_o),
       .commit_o         (be_commit),
       .commit_port_o    (be_commit_port),
       .commit_dest_o    (be_commit_dest),
@@ -192,7 +253,11 @@ module mtm_reserve
       .commit_end_o     (be_commit_end),
       .commit_first_o   (be_commit_first),
       .commit_split_o   (be_commit_split),
-      .commit_second_o  (be_commit_second)
+      .commit_second_o  (be_commit_second),
+      .commit_ring_o    (be_commit_ring),
+      .ref_commit_o     (ref_commit),
+      .ref_place_o      (ref_place),
+      .ref_word_o       (ref_word_new)
   );
 
   // new contexts and pointers
@@ -214,8 +279,11 @@ module mtm_reserve
 
     for (int unsigned d = 0; d < NumPorts; d++) begin
       rsv_ptr_d[queue_of(ClassScheduled, port_t'(d))] = sched_rsv_ptr_next[d];
-      if (be_commit && be_commit_dest == port_t'(d)) begin
+      if (be_commit && !be_commit_ring && be_commit_dest == port_t'(d)) begin
         rsv_ptr_d[queue_of(ClassBestEffort, port_t'(d))] = be_commit_end;
+      end else if (ref_commit[d]) begin
+        rsv_ptr_d[queue_of(ClassBestEffort, port_t'(d))] =
+            rsv_ptr_q[queue_of(ClassBestEffort, port_t'(d))] + vpos_t'(1);
       end else begin
         rsv_ptr_d[queue_of(ClassBestEffort, port_t'(d))] =
             rsv_ptr_q[queue_of(ClassBestEffort, port_t'(d))];
@@ -223,10 +291,14 @@ module mtm_reserve
     end
   end
 
-  mtm_reserve_age u_age (
+  assign aged_new = {ref_commit, created};
+
+  mtm_reserve_age #(
+      .Entries(NumAged)
+  ) u_age (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .new_i  (created),
+      .new_i  (aged_new),
       .older_o(older)
   );
 
@@ -238,34 +310,50 @@ module mtm_reserve
       wr_vpos[p] = wr_req_i[p].rewrite ? base_q[wr_ctx[p]] : next_q[wr_ctx[p]];
       wr_live[p] = wr_req_i[p].valid && active_q[wr_ctx[p]] && !done_q[wr_ctx[p]] &&
           (wr_req_i[p].rewrite || next_q[wr_ctx[p]] != end_q[wr_ctx[p]]);
+      wr_ring[p] = wr_req_i[p].cls == ClassBestEffort && ring_q[p];
       if (wr_req_i[p].cls == ClassBestEffort) begin
         wr_place[p] = be_word_q[p];
       end else begin
         wr_place[p] = run_place(wr_queue[p], '0, wr_vpos[p]);
       end
-      wr_bank[p] = wr_place[p].bank;
     end
 
+    // ingress writers, then the reference writers
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned o = 0; o < NumPorts; o++) begin
-        wr_older[o][p] = older[wr_ctx[o]][wr_ctx[p]];
+      writer_live[p] = wr_live[p];
+      writer_bank[p] = wr_place[p].bank;
+      writer_entry[p] = int'(wr_ctx[p]);
+      writer_live[NumPorts+p] = ref_pending_q[p];
+      writer_bank[NumPorts+p] = ref_cmd_q[p].bank;
+      writer_entry[NumPorts+p] = NumContexts + p;
+    end
+    for (int unsigned w = 0; w < Writers; w++) begin
+      for (int unsigned o = 0; o < Writers; o++) begin
+        writer_older[o][w] = older[writer_entry[o]][writer_entry[w]];
       end
     end
   end
 
-  mtm_reserve_arb u_arb (
+  mtm_reserve_arb #(
+      .Writers(Writers)
+  ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .live_i   (wr_live),
-      .bank_i   (wr_bank),
-      .older_i  (wr_older),
+      .live_i   (writer_live),
+      .bank_i   (writer_bank),
+      .older_i  (writer_older),
       .rd_busy_i(rd_busy_i),
-      .grant_o  (wr_grant)
+      .grant_o  (writer_grant)
   );
+
+  assign wr_grant  = writer_grant[NumPorts-1:0];
+  assign ref_grant = writer_grant[Writers-1:NumPorts];
 
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       wr_cmd_o[p] = wr_grant[p] ? wr_place[p] : '0;
+      ref_wr_cmd_o[p] = ref_grant[p] ? ref_cmd_q[p] : '0;
+      ref_wr_data_o[p] = ref_data_q[p];
     end
     for (int unsigned c = 0; c < NumContexts; c++) begin
       ctx_grant[c] = wr_grant[port_of(c)] && wr_req_i[port_of(c)].cls == class_of(c);
@@ -288,6 +376,11 @@ module mtm_reserve
     split_d = split_q;
     second_run_d = second_run_q;
     be_word_d = be_word_q;
+    ring_d = ring_q;
+    ref_pending_d = ref_pending_q & ~ref_grant;
+    ref_vpos_d = ref_vpos_q;
+    ref_cmd_d = ref_cmd_q;
+    ref_data_d = ref_data_q;
 
     for (int unsigned c = 0; c < NumContexts; c++) begin
       if (done_q[c]) begin
@@ -322,8 +415,12 @@ module mtm_reserve
     // a best-effort write finds its bank and row in a register, placed when the word before it
     // was granted, to keep the run select off the path to the bank arbitration
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      be_following[p] = frame_place(dest_q[p], first_run_q[p], split_q[p], second_run_q[p],
-                                    base_q[p], next_q[p] + vpos_t'(1));
+      if (ring_q[p]) begin
+        be_following[p] = ring_place(ring_size_i, ring_vpos_t'(next_q[p] + vpos_t'(1)));
+      end else begin
+        be_following[p] = frame_place(dest_q[p], first_run_q[p], split_q[p], second_run_q[p],
+                                      base_q[p], next_q[p] + vpos_t'(1));
+      end
       if (ctx_grant[ctx_of(ClassBestEffort, port_t'(p))]) begin
         be_word_d[p] = be_following[p];
       end
@@ -331,14 +428,27 @@ module mtm_reserve
         first_run_d[p] = be_commit_first;
         split_d[p] = be_commit_split;
         second_run_d[p] = be_commit_second;
-        be_word_d[p] = frame_place(
-          be_commit_dest,
-          be_commit_first,
-          be_commit_split,
-          be_commit_second,
-          be_commit_base,
-          be_commit_base
-        );
+        ring_d[p] = be_commit_ring;
+        if (be_commit_ring) begin
+          be_word_d[p] = ring_place(ring_size_i, ring_vpos_t'(be_commit_base));
+        end else begin
+          be_word_d[p] = frame_place(
+            be_commit_dest,
+            be_commit_first,
+            be_commit_split,
+            be_commit_second,
+            be_commit_base,
+            be_commit_base
+          );
+        end
+      end
+
+      // a reference is placed at its queue's reservation position in the decision cycle
+      if (ref_commit[p]) begin
+        ref_pending_d[p] = 1'b1;
+        ref_vpos_d[p] = rsv_ptr_q[queue_of(ClassBestEffort, port_t'(p))];
+        ref_cmd_d[p] = ref_place[p];
+        ref_data_d[p] = ref_word_new;
       end
       if (ctx_grant[ctx_of(ClassScheduled, port_t'(p))] && wr_req_i[p].rewrite) begin
         final_hdr_d[p] = header_t'(wr_req_i[p].data);
@@ -365,6 +475,11 @@ module mtm_reserve
       split_q <= '0;
       second_run_q <= '0;
       be_word_q <= '0;
+      ring_q <= '0;
+      ref_pending_q <= '0;
+      ref_vpos_q <= '0;
+      ref_cmd_q <= '0;
+      ref_data_q <= '0;
       rsv_ptr_q <= '0;
     end else begin
       active_q <= active_d;
@@ -379,21 +494,35 @@ module mtm_reserve
       split_q <= split_d;
       second_run_q <= second_run_d;
       be_word_q <= be_word_d;
+      ring_q <= ring_d;
+      ref_pending_q <= ref_pending_d;
+      ref_vpos_q <= ref_vpos_d;
+      ref_cmd_q <= ref_cmd_d;
+      ref_data_q <= ref_data_d;
       rsv_ptr_q <= rsv_ptr_d;
     end
   end
 
-  // oldest outstanding context of each queue
+  // oldest outstanding write of each queue, a context or a pending reference
   always_comb begin
     for (int unsigned c = 0; c < NumContexts; c++) begin
-      oldest[c] = active_q[c];
-      for (int unsigned o = 0; o < NumContexts; o++) begin
-        if (o != c && class_of(
-                o
-            ) == class_of(
-                c
-            ) && active_q[o] && dest_q[o] == dest_q[c] && older[o][c]) begin
-          oldest[c] = 1'b0;
+      entry_valid[c] = active_q[c] && !(class_of(c) == ClassBestEffort && ring_q[port_of(c)]);
+      entry_queue[c] = queue_of(class_of(c), dest_q[c]);
+      entry_next[c]  = next_q[c];
+      entry_base[c]  = base_q[c];
+    end
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      entry_valid[NumContexts+d] = ref_pending_q[d];
+      entry_queue[NumContexts+d] = queue_of(ClassBestEffort, port_t'(d));
+      entry_next[NumContexts+d]  = ref_vpos_q[d];
+      entry_base[NumContexts+d]  = ref_vpos_q[d];
+    end
+
+    for (int unsigned e = 0; e < NumAged; e++) begin
+      oldest[e] = entry_valid[e];
+      for (int unsigned o = 0; o < NumAged; o++) begin
+        if (o != e && entry_valid[o] && entry_queue[o] == entry_queue[e] && older[o][e]) begin
+          oldest[e] = 1'b0;
         end
       end
     end
@@ -401,12 +530,12 @@ module mtm_reserve
     has_writer  = '0;
     writer_next = '0;
     writer_base = '0;
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      for (int unsigned d = 0; d < NumPorts; d++) begin
-        if (oldest[c] && dest_q[c] == port_t'(d)) begin
-          has_writer[queue_of(class_of(c), port_t'(d))] = 1'b1;
-          writer_next[queue_of(class_of(c), port_t'(d))] |= next_q[c];
-          writer_base[queue_of(class_of(c), port_t'(d))] |= base_q[c];
+    for (int unsigned e = 0; e < NumAged; e++) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (oldest[e] && entry_queue[e] == queue_t'(q)) begin
+          has_writer[q] = 1'b1;
+          writer_next[q] |= entry_next[e];
+          writer_base[q] |= entry_base[e];
         end
       end
     end
@@ -416,16 +545,33 @@ module mtm_reserve
     end
   end
 
+  // ring frontier: header of the oldest ring frame still being written
+  always_comb begin
+    ring_writer = 1'b0;
+    ring_writer_base = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      ring_oldest[p] = active_q[ctx_of(ClassBestEffort, port_t'(p))] && ring_q[p];
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        if (o != p && active_q[ctx_of(ClassBestEffort, port_t'(o))] && ring_q[o] &&
+            older[int'(ctx_of(ClassBestEffort, port_t'(o)))][int'(ctx_of(ClassBestEffort, port_t'(p)))]) begin
+          ring_oldest[p] = 1'b0;
+        end
+      end
+      if (ring_oldest[p]) begin
+        ring_writer = 1'b1;
+        ring_writer_base |= base_q[ctx_of(ClassBestEffort, port_t'(p))];
+      end
+    end
+    ring_frontier_o = ring_writer ? ring_vpos_t'(ring_writer_base) : ring_rsv_i;
+  end
+
   // head writer of each scheduled queue
   always_comb begin
     head_status_o = '0;
     for (int unsigned d = 0; d < NumPorts; d++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (oldest[ctx_of(
-                ClassScheduled, port_t'(p)
-            )] && dest_q[ctx_of(
-                ClassScheduled, port_t'(p)
-            )] == port_t'(d)) begin
+        if (oldest[int'(ctx_of(ClassScheduled, port_t'(p)))] &&
+            dest_q[ctx_of(ClassScheduled, port_t'(p))] == port_t'(d)) begin
           head_status_o[d].valid = 1'b1;
           head_status_o[d].base |= base_q[ctx_of(ClassScheduled, port_t'(p))];
           head_status_o[d].done |= done_q[ctx_of(ClassScheduled, port_t'(p))];
@@ -459,10 +605,27 @@ module mtm_reserve
                 wr_gnt_o[p] && wr_cmd_o[p].bank >= bank_t'(NumFixedBanks) |->
                 wr_req_i[p].cls == ClassBestEffort)
     `MTM_ASSERT(WriteFromReleaseOn,
-                wr_gnt_o[p] |->
+                wr_gnt_o[p] && !wr_ring[p] |->
                 vpos_t'(wr_vpos[p] - release_i[wr_queue[p]]) <
                 vpos_t'(rsv_ptr_q[wr_queue[p]] - release_i[wr_queue[p]]))
+    `MTM_ASSERT(RingWriteInRing,
+                wr_gnt_o[p] && wr_ring[p] |->
+                int'(wr_cmd_o[p].bank) >= NumBanks - int'(ring_banks(ring_size_i)))
+    `MTM_ASSERT(RingWriteBeforeRsvPtr,
+                wr_gnt_o[p] && wr_ring[p] |->
+                ring_vpos_t'(ring_rsv_i - ring_vpos_t'(wr_vpos[p])) != '0)
+    `MTM_ASSERT(OnePendingReference, ref_commit[p] |-> !ref_pending_q[p])
+    `MTM_ASSERT(ReferenceFromReleaseOn,
+                ref_pending_q[p] |->
+                vpos_t'(ref_vpos_q[p] - release_i[p]) < vpos_t'(rsv_ptr_q[p] - release_i[p]))
+    `MTM_ASSERT(ReferenceInOwnBanks,
+                ref_pending_q[p] && ref_cmd_q[p].bank < bank_t'(NumFixedBanks) |->
+                ref_cmd_q[p].bank >> FixedShift == bank_t'(p))
+    `MTM_ASSERT(ReferenceWordKnown, ref_pending_q[p] |-> !$isunknown({ref_cmd_q[p], ref_data_q[p]}))
   end
+
+  `MTM_ASSERT(RingSizeSteadyWhileWriting,
+              (ring_q & active_q[NumPorts-1:0]) != '0 |=> $stable(ring_size_i))
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_check_queue
     if (q < NumPorts) begin : gen_best_effort
@@ -506,13 +669,21 @@ module mtm_reserve
   for (genvar p = 0; p < NumPorts; p++) begin : gen_check_held
     seg_t write_seg;
     assign write_seg = seg_t'((wr_cmd_o[p].bank - bank_t'(NumFixedBanks)) >> FixedShift);
-    `MTM_ASSERT(
-        WriteInHeldSegment,
-        wr_gnt_o[p] && wr_cmd_o[p].bank >= bank_t'(NumFixedBanks) |-> holds_q[dest_q[p]][write_seg])
+    seg_t ref_seg;
+    assign ref_seg = seg_t'((ref_cmd_q[p].bank - bank_t'(NumFixedBanks)) >> FixedShift);
+    `MTM_ASSERT(WriteInHeldSegment,
+                wr_gnt_o[p] && !wr_ring[p] && wr_cmd_o[p].bank >= bank_t'(NumFixedBanks) |->
+                holds_q[dest_q[p]][write_seg])
+    `MTM_ASSERT(ReferenceInHeldSegment,
+                ref_grant[p] && ref_cmd_q[p].bank >= bank_t'(NumFixedBanks) |-> holds_q[p][ref_seg])
     `MTM_ASSERT(BestEffortWordPlaced,
-                wr_live[p] && wr_req_i[p].cls == ClassBestEffort |-> be_word_q[p] == frame_place(
+                wr_live[p] && wr_req_i[p].cls == ClassBestEffort && !ring_q[p] |->
+                be_word_q[p] == frame_place(
                     dest_q[p], first_run_q[p], split_q[p], second_run_q[p], base_q[p], wr_vpos[p]
                 ))
+    `MTM_ASSERT(RingWordPlaced,
+                wr_live[p] && wr_ring[p] |->
+                be_word_q[p] == ring_place(ring_size_i, ring_vpos_t'(wr_vpos[p])))
   end
 `endif
 

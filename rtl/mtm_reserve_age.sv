@@ -2,24 +2,29 @@
 
 module mtm_reserve_age
   import mtm_pkg::*;
-(
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic [NumContexts-1:0]                  new_i,
-    output logic [NumContexts-1:0][NumContexts-1:0] older_o
+#(
+    parameter int unsigned Entries = NumContexts
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic [Entries-1:0]              new_i,
+    output logic [Entries-1:0][Entries-1:0] older_o
 );
 
-  logic [NumContexts-1:0][NumContexts-1:0] older_d;
-  logic [NumContexts-1:0][NumContexts-1:0] older_q;
+  logic [Entries-1:0][Entries-1:0] older_d;
+  logic [Entries-1:0][Entries-1:0] older_q;
 
-  // same-cycle order: scheduled contexts first, then ascending port
+  // same-cycle order: scheduled contexts first, then best-effort contexts and references by index
   function automatic int unsigned rank(int unsigned index);
+    if (index >= NumContexts) begin
+      return index;
+    end
     return (index >= NumPorts) ? index - NumPorts : index + NumPorts;
   endfunction
 
   always_comb begin
-    for (int unsigned i = 0; i < NumContexts; i++) begin
-      for (int unsigned j = 0; j < NumContexts; j++) begin
+    for (int unsigned i = 0; i < Entries; i++) begin
+      for (int unsigned j = 0; j < Entries; j++) begin
         if (i == j) begin
           older_d[i][j] = 1'b0;
         end else if (new_i[i] && new_i[j]) begin
@@ -37,8 +42,8 @@ module mtm_reserve_age
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned i = 0; i < NumContexts; i++) begin
-        for (int unsigned j = 0; j < NumContexts; j++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        for (int unsigned j = 0; j < Entries; j++) begin
           older_q[i][j] <= rank(i) < rank(j);
         end
       end
@@ -50,9 +55,9 @@ module mtm_reserve_age
   assign older_o = older_q;
 
   // assertions
-  for (genvar i = 0; i < NumContexts; i++) begin : gen_check_row
+  for (genvar i = 0; i < Entries; i++) begin : gen_check_row
     `MTM_ASSERT(NotOlderThanItself, !older_q[i][i])
-    for (genvar j = i + 1; j < NumContexts; j++) begin : gen_check_pair
+    for (genvar j = i + 1; j < Entries; j++) begin : gen_check_pair
       `MTM_ASSERT(AgeAntisymmetric, older_q[i][j] != older_q[j][i])
     end
   end

@@ -26,6 +26,19 @@ module mtm_reserve_be
     output link_t                                       pool_link_o,
     output logic         [NumPorts-1:0]                 pool_idle_free_o,
     output seg_t         [NumPorts-1:0]                 pool_idle_seg_o,
+    input  portmap_t                                    egress_en_i,
+    input  ring_size_e                                  ring_size_i,
+    input  ring_vpos_t                                  ring_rsv_i,
+    input  ring_vpos_t                                  ring_room_i,
+    input  logic                                        desc_free_i,
+    input  desc_t                                       desc_next_i,
+    input  logic                                        rsv_hold_i,
+    output logic                                        rsv_busy_o,
+    input  portmap_t                                    ref_pending_i,
+    output ring_alloc_t                                 ring_alloc_o,
+    output portmap_t                                    ref_return_o,
+    output seg_t         [NumPorts-1:0]                 ref_return_seg_o,
+    output portmap_t                                    mc_drop_o,
     output logic                                        commit_o,
     output port_t                                       commit_port_o,
     output port_t                                       commit_dest_o,
@@ -33,7 +46,11 @@ module mtm_reserve_be
     output vpos_t                                       commit_end_o,
     output run_t                                        commit_first_o,
     output rsv_t                                        commit_split_o,
-    output run_t                                        commit_second_o
+    output run_t                                        commit_second_o,
+    output logic                                        commit_ring_o,
+    output portmap_t                                    ref_commit_o,
+    output bank_cmd_t    [NumPorts-1:0]                 ref_place_o,
+    output word_t                                       ref_word_o
 );
 
   localparam int unsigned Latency = 3;
@@ -65,6 +82,7 @@ module mtm_reserve_be
     portmap_t dest;
     port_t    target;
     logic     unicast;
+    logic     multicast;
     rsv_t     words;
   } check_t;
 
@@ -78,6 +96,8 @@ module mtm_reserve_be
 
   port_t                                        next_port_d;
   port_t                                        next_port_q;
+  portmap_t                                     mc_inflight;
+  logic          [NumPorts-1:0]                 eligible;
   logic          [NumPorts-1:0]                 ack;
   take_t                                        take_d;
   take_t                                        take_q;
@@ -85,6 +105,8 @@ module mtm_reserve_be
   check_t                                       check_q;
   be_rsv_rsp_t   [NumPorts-1:0]                 rsp_d;
   be_rsv_rsp_t   [NumPorts-1:0]                 rsp_q;
+  portmap_t                                     mc_drop_d;
+  portmap_t                                     mc_drop_q;
   place_t        [NumPorts-1:0]                 place_d;
   place_t        [NumPorts-1:0]                 place_q;
   detour_t       [NumPorts-1:0][MaxDetours-1:0] detour_d;
@@ -98,6 +120,13 @@ module mtm_reserve_be
   record_count_t [NumPorts-1:0]                 records;
   logic          [NumPorts-1:0]                 idle_return;
   logic          [NumPorts-1:0]                 retire;
+
+  // one-word reference placement, formed for every queue
+  logic          [NumPorts-1:0]                 ref_fits;
+  logic          [NumPorts-1:0]                 ref_to_return;
+  logic          [NumPorts-1:0]                 ref_ok;
+  place_t        [NumPorts-1:0]                 ref_next;
+  bank_cmd_t     [NumPorts-1:0]                 ref_place;
 
   // decision
   place_t                                       place;
@@ -122,19 +151,46 @@ module mtm_reserve_be
   rsv_t                                         split;
   place_t                                       place_next;
 
+  // multicast decision
+  logic                                         ring_on;
+  logic                                         ring_fits;
+  portmap_t                                     accepted;
+  logic                                         mc_ok;
+  logic                                         mc_counted;
+
+  // a multicast request waits while one of its queues holds a pending reference or is named by a
+  // multicast request in the pipeline, and the round robin passes over it
+  always_comb begin
+    mc_inflight = '0;
+    if (take_q.valid && take_q.dest != '0 &&
+        (take_q.dest & (take_q.dest - portmap_t'(1))) != '0) begin
+      mc_inflight |= take_q.dest;
+    end
+    if (check_q.valid && check_q.multicast) begin
+      mc_inflight |= check_q.dest;
+    end
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      eligible[p] = be_rsv_req_i[p].valid && !rsv_hold_i;
+      if ((be_rsv_req_i[p].dest & (be_rsv_req_i[p].dest - portmap_t'(1))) != '0 &&
+          (be_rsv_req_i[p].dest & (ref_pending_i | mc_inflight)) != '0) begin
+        eligible[p] = 1'b0;
+      end
+    end
+  end
+
   // round-robin pick, starting at the port after the last one taken
   always_comb begin
     logic found;
     ack   = '0;
     found = 1'b0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (!found && be_rsv_req_i[p].valid && port_t'(p) >= next_port_q) begin
+      if (!found && eligible[p] && port_t'(p) >= next_port_q) begin
         ack[p] = 1'b1;
         found  = 1'b1;
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (!found && be_rsv_req_i[p].valid) begin
+      if (!found && eligible[p]) begin
         ack[p] = 1'b1;
         found  = 1'b1;
       end
@@ -160,6 +216,7 @@ module mtm_reserve_be
     check_d.port = take_q.port;
     check_d.dest = take_q.dest;
     check_d.unicast = take_q.dest != '0 && (take_q.dest & (take_q.dest - portmap_t'(1))) == '0;
+    check_d.multicast = take_q.dest != '0 && !check_d.unicast;
     check_d.words = take_q.words;
     for (int unsigned d = 0; d < NumPorts; d++) begin
       if (take_q.dest[d]) begin
@@ -181,6 +238,35 @@ module mtm_reserve_be
         records[q] = records[q] + record_count_t'(detour_q[q][r].valid);
       end
       records[q] = records[q] - record_count_t'(read_evt_i[q].retire);
+    end
+  end
+
+  // reference placement: a one-word frame that never takes a pool segment
+  always_comb begin
+    for (int unsigned q = 0; q < NumPorts; q++) begin
+      run_t run;
+      ref_next[q] = place_q[q];
+      ref_to_return[q] = 1'b0;
+      run = '0;
+      if (!place_q[q].in_pool) begin
+        ref_fits[q] = fixed_free[q] != '0;
+        ref_next[q].fix_count = place_q[q].fix_count + fix_count_t'(1);
+      end else if (place_q[q].offset != offset_t'(SegWords)) begin
+        ref_fits[q] = 1'b1;
+        ref_next[q].offset = place_q[q].offset + offset_t'(1);
+        run.pool = 1'b1;
+        run.seg = place_q[q].seg;
+      end else begin
+        ref_fits[q] = fixed_free[q] != '0;
+        ref_to_return[q] = 1'b1;
+        ref_next[q].in_pool = 1'b0;
+        ref_next[q].offset = '0;
+        ref_next[q].fix_count = place_q[q].fix_count + fix_count_t'(1);
+      end
+      ref_place[q] = run_place(queue_of(ClassBestEffort, port_t'(q)), run,
+                               run.pool ? vpos_t'(place_q[q].offset) :
+                                          vpos_t'(place_q[q].fix_count));
+      ref_ok[q] = egress_en_i[q] && int'(used[q]) < RefLimit && ref_fits[q];
     end
   end
 
@@ -206,8 +292,22 @@ module mtm_reserve_be
     continue_pool = ok && !fits_seg && take_pool && place.in_pool;
     return_fixed = ok && !fits_seg && !take_pool && place.in_pool;
 
-    if (!check_q.unicast) begin
-      status = RsvRingDrop;
+    // multicast: the ring, then the destinations one by one
+    ring_on = ring_size_i != RingOff;
+    ring_fits = desc_free_i && int'(check_q.words) <= int'(ring_room_i);
+    accepted = check_q.dest & ref_ok;
+    mc_counted = check_q.valid && check_q.multicast && ring_on && ring_fits;
+    mc_ok = mc_counted && accepted != '0;
+    mc_drop_d = mc_counted ? check_q.dest & ~accepted : '0;
+
+    if (check_q.multicast) begin
+      if (!ring_on || !ring_fits) begin
+        status = RsvRingDrop;
+      end else if (accepted == '0) begin
+        status = RsvDestDrop;
+      end else begin
+        status = RsvOk;
+      end
     end else if (ok) begin
       status = RsvOk;
     end else if (want_pool) begin
@@ -262,7 +362,7 @@ module mtm_reserve_be
       if (check_q.valid && check_q.port == port_t'(p)) begin
         rsp_d[p].valid = 1'b1;
         rsp_d[p].status = status;
-        rsp_d[p].accepted = ok ? check_q.dest : '0;
+        rsp_d[p].accepted = ok ? check_q.dest : (mc_ok ? accepted : '0);
       end
     end
   end
@@ -298,6 +398,11 @@ module mtm_reserve_be
     if (ok) begin
       place_d[check_q.target] = place_next;
     end
+    for (int unsigned q = 0; q < NumPorts; q++) begin
+      if (mc_ok && accepted[q]) begin
+        place_d[q] = ref_next[q];
+      end
+    end
     if (detour) begin
       detour_d[check_q.target][target_records[RecordW-2:0]] = '{
           valid: 1'b1,
@@ -314,6 +419,7 @@ module mtm_reserve_be
       take_q <= '0;
       check_q <= '0;
       rsp_q <= '0;
+      mc_drop_q <= '0;
       place_q <= '0;
       detour_q <= '0;
     end else begin
@@ -321,6 +427,7 @@ module mtm_reserve_be
       take_q <= take_d;
       check_q <= check_d;
       rsp_q <= rsp_d;
+      mc_drop_q <= mc_drop_d;
       place_q <= place_d;
       detour_q <= detour_d;
     end
@@ -345,21 +452,40 @@ module mtm_reserve_be
     assign pool_idle_seg_o[q]  = place_q[q].seg;
   end
 
-  assign commit_o = ok;
+  assign commit_o = ok || mc_ok;
   assign commit_port_o = check_q.port;
   assign commit_dest_o = check_q.target;
-  assign commit_base_o = rsv_ptr;
-  assign commit_end_o = rsv_ptr + vpos_t'(check_q.words);
+  assign commit_base_o = mc_ok ? vpos_t'(ring_rsv_i) : rsv_ptr;
+  assign commit_end_o = commit_base_o + vpos_t'(check_q.words);
   assign commit_first_o = first_run;
   assign commit_split_o = split;
   assign commit_second_o = second_run;
+  assign commit_ring_o = mc_ok;
+  assign ref_commit_o = mc_ok ? accepted : '0;
+  assign ref_place_o = ref_place;
+  assign ref_word_o = ref_word(desc_next_i, ring_rsv_i);
+
+  assign rsv_busy_o = take_q.valid || check_q.valid;
+  assign mc_drop_o = mc_drop_q;
+  assign ring_alloc_o = '{valid: mc_ok, words: check_q.words, dests: accepted};
+  for (genvar q = 0; q < NumPorts; q++) begin : gen_ref_return
+    assign ref_return_o[q] = mc_ok && accepted[q] && ref_to_return[q];
+    assign ref_return_seg_o[q] = place_q[q].seg;
+  end
 
   // assertions
   `MTM_ASSERT(OneAckPerCycle, $onehot0(be_rsv_ack_o))
   `MTM_ASSERT(WordsFitSegment, !check_q.valid || words_t'(check_q.words) <= words_t'(SegWords))
   `MTM_ASSERT(GrantOnlyFree, pool_grant_o |-> pool_free_valid_i)
+  `MTM_ASSERT(NoAckWhileHeld, rsv_hold_i |-> be_rsv_ack_o == '0)
+  `MTM_ASSERT(NoPendingAtDecision,
+              check_q.valid && check_q.multicast |-> (check_q.dest & ref_pending_i) == '0)
+  `MTM_ASSERT(RingAllocatedOnlyWithRoom, ring_alloc_o.valid |-> ring_on && desc_free_i)
+  `MTM_ASSERT(MulticastTakesNoSegment, mc_ok |-> !pool_grant_o && !pool_link_set_o)
+  `MTM_ASSERT(OneDecisionKind, !(ok && mc_counted))
   for (genvar p = 0; p < NumPorts; p++) begin : gen_check_port
     `MTM_ASSERT(AckOnlyValid, be_rsv_ack_o[p] |-> be_rsv_req_i[p].valid)
+    `MTM_ASSERT(AckOnlyEligible, be_rsv_ack_o[p] |-> eligible[p])
     `MTM_ASSERT(RequestHeld, be_rsv_req_i[p].valid && !be_rsv_ack_o[p] |=> $stable(be_rsv_req_i[p]))
     `MTM_ASSERT(RequestDest, be_rsv_req_i[p].valid |-> be_rsv_req_i[p].dest != '0)
     `MTM_ASSERT(RequestWords, be_rsv_req_i[p].valid |-> be_rsv_req_i[p].words != '0)

@@ -11,6 +11,9 @@ module tb_mtm_reserve;
   localparam int N = NumPorts;
   localparam int S = NumPoolSegs;
   localparam int SlowDest = 3;
+  localparam int RingQ = NumQueues;
+  localparam int RingMod = 1 << RingVposW;
+  localparam int W = 2 * N;
 
   typedef enum int {
     Idle,
@@ -62,6 +65,25 @@ module tb_mtm_reserve;
   seg_t           [        N-1:0]                 pool_idle_seg;
   link_t          [        S-1:0]                 pool_link;
   pool_status_t                                   pool_status;
+  portmap_t                                       egress_en;
+  ring_size_e                                     ring_size;
+  ring_vpos_t                                     ring_rsv;
+  ring_vpos_t                                     ring_room;
+  logic                                           desc_free;
+  desc_t                                          desc_next;
+  logic                                           rsv_hold;
+  logic                                           rsv_busy;
+  ring_alloc_t                                    ring_alloc;
+  portmap_t                                       ref_return;
+  seg_t           [        N-1:0]                 ref_return_seg;
+  portmap_t                                       mc_drop;
+  ring_vpos_t                                     ring_frontier;
+  bank_cmd_t      [        N-1:0]                 ref_wr_cmd;
+  word_t          [        N-1:0]                 ref_wr_data;
+  ring_size_req_t                                 ring_size_req;
+  ring_size_rsp_t                                 ring_size_rsp;
+  desc_clear_t    [        N-1:0]                 desc_clear;
+  ring_status_t                                   ring_status;
 
   mtm_reserve dut (
       .clk_i            (clk),
@@ -93,7 +115,22 @@ module tb_mtm_reserve;
       .pool_link_seg_o  (pool_link_seg),
       .pool_link_o      (pool_link_value),
       .pool_idle_free_o (pool_idle_free),
-      .pool_idle_seg_o  (pool_idle_seg)
+      .pool_idle_seg_o  (pool_idle_seg),
+      .egress_en_i      (egress_en),
+      .ring_size_i      (ring_size),
+      .ring_rsv_i       (ring_rsv),
+      .ring_room_i      (ring_room),
+      .desc_free_i      (desc_free),
+      .desc_next_i      (desc_next),
+      .rsv_hold_i       (rsv_hold),
+      .rsv_busy_o       (rsv_busy),
+      .ring_alloc_o     (ring_alloc),
+      .ref_return_o     (ref_return),
+      .ref_return_seg_o (ref_return_seg),
+      .mc_drop_o        (mc_drop),
+      .ring_frontier_o  (ring_frontier),
+      .ref_wr_cmd_o     (ref_wr_cmd),
+      .ref_wr_data_o    (ref_wr_data)
   );
 
   mtm_pool u_pool (
@@ -109,9 +146,23 @@ module tb_mtm_reserve;
       .read_evt_i  (be_read_evt),
       .idle_free_i (pool_idle_free),
       .idle_seg_i  (pool_idle_seg),
-      .link_o      (pool_link),
-      .held_o      (pool_held),
-      .status_o    (pool_status)
+      .link_o          (pool_link),
+      .held_o          (pool_held),
+      .status_o        (pool_status),
+      .ring_size_req_i (ring_size_req),
+      .ring_size_rsp_o (ring_size_rsp),
+      .rsv_hold_o      (rsv_hold),
+      .rsv_busy_i      (rsv_busy),
+      .ring_size_o     (ring_size),
+      .ring_rsv_o      (ring_rsv),
+      .ring_room_o     (ring_room),
+      .desc_free_o     (desc_free),
+      .desc_next_o     (desc_next),
+      .ring_alloc_i    (ring_alloc),
+      .ref_return_i    (ref_return),
+      .ref_return_seg_i(ref_return_seg),
+      .desc_clear_i    (desc_clear),
+      .ring_status_o   (ring_status)
   );
 
   initial clk = 1'b0;
@@ -137,6 +188,8 @@ module tb_mtm_reserve;
     part_m_t     first;
     int          split;
     part_m_t     second;
+    bit          ring;
+    int          desc;
   } context_m_t;
 
   typedef struct {
@@ -152,6 +205,8 @@ module tb_mtm_reserve;
     int     words;
     int     fixed_words;
     int     seg_end;
+    bit     mcref;
+    int     desc;
   } frame_m_t;
 
   // where the reservation position of a best-effort queue stands
@@ -194,6 +249,29 @@ module tb_mtm_reserve;
   pool_cfg_t                      cfg_m;
   place_e                         place_m         [          N];
 
+  // ring model
+  ring_size_e                     ring_size_m;
+  int                             ring_rsv_m;
+  int                             ring_rel_m;
+  int                             desc_head_m;
+  int                             desc_count_m;
+  portmap_t                       desc_bits_m     [   NumDescs];
+  int                             desc_words_m    [   NumDescs];
+  bit                             desc_written_m  [   NumDescs];
+  bit                             ref_pending_m   [          N];
+  int                             ref_vpos_m      [          N];
+  longint                         ref_serial_m    [          N];
+  int                             ref_bank_m      [          N];
+  int                             ref_row_m       [          N];
+  word_t                          ref_word_m      [          N];
+  portmap_t                       egress_en_m;
+  portmap_t                       mc_drop_m;
+  desc_clear_t    [        N-1:0] clear_m;
+  bit                             size_req_m;
+  ring_size_e                     size_req_value_m;
+  int                             size_result_m;
+  portmap_t                       accepted_m      [          N];
+
   // expected outputs of the current cycle
   logic           [        N-1:0] exp_ack;
   logic           [        N-1:0] exp_gnt;
@@ -206,6 +284,14 @@ module tb_mtm_reserve;
   int                             live_vpos       [          N];
   int                             live_bank       [          N];
   int                             live_row        [          N];
+  bit                             w_live          [          W];
+  int                             w_bank          [          W];
+  int                             w_row           [          W];
+  int                             w_queue         [          W];
+  longint                         w_serial        [          W];
+  bit                             exp_ref_gnt     [          N];
+  bank_cmd_t      [        N-1:0] exp_ref_cmd;
+  ring_vpos_t                     exp_ring_frontier;
 
   // drivers
   phase_e                         s_phase         [          N];
@@ -255,6 +341,22 @@ module tb_mtm_reserve;
   int                             n_seg_free;
   int                             n_retire;
   int                             n_pool_writes;
+  int                             n_mc_ok;
+  int                             n_retry;
+  int                             n_dest_drop;
+  int                             n_mc_dest_dropped;
+  int                             n_ref_fixed;
+  int                             n_ref_segment;
+  int                             n_ref_return;
+  int                             n_ref_blocked;
+  int                             n_ref_collision;
+  int                             n_ring_collision;
+  int                             n_ring_writes;
+  int                             n_desc_full;
+  int                             n_ring_full;
+  int                             n_size_ok;
+  int                             n_size_error;
+  int                             n_hold_cycles;
 
   // observed outputs of the last cycle
   logic           [        N-1:0] obs_gnt;
@@ -275,6 +377,41 @@ module tb_mtm_reserve;
 
   function automatic int fix_wrap(int value);
     return ((value % FixMod) + FixMod) % FixMod;
+  endfunction
+
+  function automatic int ring_wrap(int value);
+    return ((value % RingMod) + RingMod) % RingMod;
+  endfunction
+
+  function automatic int ring_distance(int from, int to);
+    return ring_wrap(to - from);
+  endfunction
+
+  // ring geometry from the Multicast ring section
+  function automatic int ring_bank_count(ring_size_e size);
+    return size == RingFull ? N : (size == RingHalf ? N / 2 : 0);
+  endfunction
+
+  function automatic int ring_word_count(ring_size_e size);
+    return ring_bank_count(size) * BankWords;
+  endfunction
+
+  function automatic bit seg_claimed(ring_size_e size, int seg);
+    return seg >= S - ring_bank_count(size) / FixedBanks;
+  endfunction
+
+  function automatic int ring_room_m();
+    if (ring_size_m == RingOff) return 0;
+    return ring_word_count(ring_size_m) - ring_distance(ring_rel_m, ring_rsv_m);
+  endfunction
+
+  function automatic word_t ref_word_of(int desc, int vpos);
+    word_t word;
+    word = '0;
+    word[21:0] = 22'(vpos);
+    word[22] = 1'b1;
+    word[31:23] = 9'(desc);
+    return word;
   endfunction
 
   // a segment of either kind: word k in bank base + k mod F, row k div F
@@ -299,6 +436,12 @@ module tb_mtm_reserve;
     int k = distance(ctx_m[c].base, vpos);
     part_m_t part;
     int word;
+    if (ctx_m[c].ring) begin
+      int banks = ring_bank_count(ring_size_m);
+      bank = NumBanks - banks + ring_wrap(vpos) % banks;
+      row  = (ring_wrap(vpos) / banks) % BankWords;
+      return;
+    end
     if (k >= ctx_m[c].split) begin
       part = ctx_m[c].second;
       word = part.start + k - ctx_m[c].split;
@@ -320,19 +463,42 @@ module tb_mtm_reserve;
     return found;
   endfunction
 
+  // oldest outstanding write of a queue: a context's next word or a pending reference
+  function automatic bit oldest_write(int queue, output int vpos);
+    longint serial = -1;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (ctx_m[c].active && ctx_m[c].queue == queue &&
+          (serial < 0 || ctx_m[c].serial < serial)) begin
+        serial = ctx_m[c].serial;
+        vpos = ctx_m[c].next;
+      end
+    end
+    if (queue < N && ref_pending_m[queue] && (serial < 0 || ref_serial_m[queue] < serial)) begin
+      serial = ref_serial_m[queue];
+      vpos = ref_vpos_m[queue];
+    end
+    return serial >= 0;
+  endfunction
+
   function automatic int one_dest(portmap_t dest);
     for (int p = 0; p < N; p++) if (dest[p]) return p;
     return -1;
   endfunction
 
   function automatic int lowest_free();
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0) return s;
+    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !seg_claimed(ring_size_m, s)) return s;
     return -1;
   endfunction
 
   function automatic int free_count();
     int count = 0;
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0) count++;
+    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !seg_claimed(ring_size_m, s)) count++;
+    return count;
+  endfunction
+
+  function automatic int unclaimed_count();
+    int count = 0;
+    for (int s = 0; s < S; s++) if (!seg_claimed(ring_size_m, s)) count++;
     return count;
   endfunction
 
@@ -370,6 +536,22 @@ module tb_mtm_reserve;
     end
     evt_m = '0;
     idle_m = '1;
+    ring_size_m = RingFull;
+    ring_rsv_m = 0;
+    ring_rel_m = 0;
+    desc_head_m = 0;
+    desc_count_m = 0;
+    for (int d = 0; d < NumDescs; d++) begin
+      desc_bits_m[d] = '0;
+      desc_words_m[d] = 0;
+      desc_written_m[d] = 0;
+    end
+    for (int q = 0; q < N; q++) ref_pending_m[q] = 0;
+    egress_en_m = '1;
+    mc_drop_m = '0;
+    clear_m = '0;
+    size_req_m = 0;
+    size_result_m = 0;
     serial_m = 0;
     rr_m = 0;
     be_pipe_m[0] = '{default: 0};
@@ -443,14 +625,37 @@ module tb_mtm_reserve;
     pool_cfg = cfg_m;
     be_read_evt = evt_m;
     be_idle = idle_m;
+    egress_en = egress_en_m;
+    desc_clear = clear_m;
+    ring_size_req.valid = size_req_m;
+    ring_size_req.size = size_req_value_m;
   endfunction
 
   // expected outputs
   function automatic void model_outputs();
+    portmap_t inflight;
+    bit eligible[N];
     exp_ack = '0;
-    for (int k = 0; k < N; k++) begin
+    if (size_req_m) n_hold_cycles++;
+
+    // a multicast request is passed over while a queue it names has a pending reference or is
+    // named by a multicast request in the pipeline
+    inflight = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (be_pipe_m[k].valid && $countones(be_pipe_m[k].dest) > 1) inflight |= be_pipe_m[k].dest;
+    end
+    for (int p = 0; p < N; p++) begin
+      eligible[p] = be_req[p].valid;
+      if (be_req[p].valid && $countones(be_req[p].dest) > 1) begin
+        for (int d = 0; d < N; d++) begin
+          if (be_req[p].dest[d] && (ref_pending_m[d] || inflight[d])) eligible[p] = 0;
+        end
+        if (!eligible[p] && !size_req_m) n_retry++;
+      end
+    end
+    for (int k = 0; k < N && !size_req_m; k++) begin
       int p = (rr_m + k) % N;
-      if (be_req[p].valid) begin
+      if (eligible[p]) begin
         exp_ack[p] = 1'b1;
         break;
       end
@@ -468,32 +673,70 @@ module tb_mtm_reserve;
         end
       end
     end
+    // ingress writers, then the reference writers
+    for (int w = 0; w < W; w++) begin
+      int p = w % N;
+      if (w < N) begin
+        w_live[w] = live[p];
+        if (live[p]) begin
+          w_bank[w] = live_bank[p];
+          w_row[w] = live_row[p];
+          w_queue[w] = ctx_m[live_ctx[p]].queue;
+          w_serial[w] = ctx_m[live_ctx[p]].serial;
+        end
+      end else begin
+        w_live[w] = ref_pending_m[p];
+        w_bank[w] = ref_bank_m[p];
+        w_row[w] = ref_row_m[p];
+        w_queue[w] = p;
+        w_serial[w] = ref_serial_m[p];
+      end
+    end
     exp_gnt = '0;
     exp_cmd = '0;
-    for (int p = 0; p < N; p++) begin
-      if (live[p]) begin
-        bit win = !rd_busy[live_bank[p]];
-        if (!win) n_read_block++;
-        for (int o = 0; o < N; o++) begin
-          if (o != p && live[o] && live_bank[o] == live_bank[p]) begin
-            if (ctx_m[live_ctx[o]].queue != ctx_m[live_ctx[p]].queue)
-              fail($sformatf("ports %0d and %0d write one bank for two queues", o, p));
-            if (ctx_m[live_ctx[o]].serial < ctx_m[live_ctx[p]].serial) win = 0;
-            if (o > p) n_collision++;
+    exp_ref_cmd = '0;
+    for (int p = 0; p < N; p++) exp_ref_gnt[p] = 0;
+    for (int w = 0; w < W; w++) begin
+      int p = w % N;
+      if (w_live[w]) begin
+        bit win = !rd_busy[w_bank[w]];
+        if (!win) begin
+          if (w < N) n_read_block++;
+          else n_ref_blocked++;
+        end
+        for (int o = 0; o < W; o++) begin
+          if (o != w && w_live[o] && w_bank[o] == w_bank[w]) begin
+            if (w_queue[o] != w_queue[w])
+              fail($sformatf("writers %0d and %0d write one bank for two queues", o, w));
+            if (w_serial[o] < w_serial[w]) win = 0;
+            if (o > w) begin
+              if (o >= N || w >= N) n_ref_collision++;
+              else if (w_queue[w] == RingQ) n_ring_collision++;
+              else n_collision++;
+            end
           end
         end
-        if (win) begin
+        if (win && w < N) begin
           exp_gnt[p] = 1'b1;
           exp_cmd[p].en = 1'b1;
-          exp_cmd[p].bank = bank_t'(live_bank[p]);
-          exp_cmd[p].row = row_t'(live_row[p]);
+          exp_cmd[p].bank = bank_t'(w_bank[w]);
+          exp_cmd[p].row = row_t'(w_row[w]);
+        end else if (win) begin
+          exp_ref_gnt[p] = 1;
+          exp_ref_cmd[p].en = 1'b1;
+          exp_ref_cmd[p].bank = bank_t'(w_bank[w]);
+          exp_ref_cmd[p].row = row_t'(w_row[w]);
         end
       end
     end
 
     for (int q = 0; q < NumQueues; q++) begin
-      int c = oldest(q);
-      exp_frontier[q] = vpos_t'(c < 0 ? ptr_m[q] : ctx_m[c].next);
+      int vpos;
+      exp_frontier[q] = vpos_t'(oldest_write(q, vpos) ? vpos : ptr_m[q]);
+    end
+    begin
+      int c = oldest(RingQ);
+      exp_ring_frontier = ring_vpos_t'(c < 0 ? ring_rsv_m : ctx_m[c].base);
     end
     for (int p = 0; p < N; p++) begin
       int c = oldest(N + p);
@@ -509,8 +752,9 @@ module tb_mtm_reserve;
 
     // idle-queue return, held off by a request anywhere in the pipeline
     for (int q = 0; q < N; q++) begin
+      int vpos;
       exp_idle_return[q] = queue_m[q].in_pool && idle_m[q] && release_m[q] == ptr_m[q] &&
-          oldest(q) < 0 && !(be_pipe_m[0].valid && be_pipe_m[0].dest[q]) &&
+          !oldest_write(q, vpos) && !(be_pipe_m[0].valid && be_pipe_m[0].dest[q]) &&
           !(be_pipe_m[1].valid && be_pipe_m[1].dest[q]);
     end
   endfunction
@@ -528,6 +772,30 @@ module tb_mtm_reserve;
         fail($sformatf("wr_cmd[%0d] %h, model %h", p, wr_cmd[p], exp_cmd[p]));
     end
     if (be_ack !== exp_ack) fail($sformatf("be_rsv_ack %b, model %b", be_ack, exp_ack));
+    for (int p = 0; p < N; p++) begin
+      if (ref_wr_cmd[p] !== exp_ref_cmd[p])
+        fail($sformatf("ref_wr_cmd[%0d] %h, model %h", p, ref_wr_cmd[p], exp_ref_cmd[p]));
+      if (exp_ref_gnt[p] && ref_wr_data[p] !== ref_word_m[p])
+        fail($sformatf("ref_wr_data[%0d] %h, model %h", p, ref_wr_data[p], ref_word_m[p]));
+    end
+    if (ring_frontier !== exp_ring_frontier)
+      fail($sformatf("ring frontier %0d, model %0d", ring_frontier, exp_ring_frontier));
+    if (mc_drop !== mc_drop_m) fail($sformatf("mc_drop %b, model %b", mc_drop, mc_drop_m));
+    if (rsv_busy !== (be_pipe_m[0].valid || be_pipe_m[1].valid))
+      fail($sformatf("rsv_busy %b with the pipeline %b%b", rsv_busy, be_pipe_m[0].valid,
+                     be_pipe_m[1].valid));
+    if (rsv_hold !== size_req_m) fail($sformatf("rsv_hold %b, size request %b", rsv_hold,
+                                                size_req_m));
+    if (ring_size !== ring_size_m)
+      fail($sformatf("ring size %s, model %s", ring_size.name(), ring_size_m.name()));
+    if (ring_rsv !== ring_vpos_t'(ring_rsv_m))
+      fail($sformatf("ring rsv %0d, model %0d", ring_rsv, ring_rsv_m));
+    if (ring_room !== ring_vpos_t'(ring_room_m()))
+      fail($sformatf("ring room %0d, model %0d", ring_room, ring_room_m()));
+    if (desc_free !== (desc_count_m < NumDescs))
+      fail($sformatf("desc free %b, model count %0d", desc_free, desc_count_m));
+    if (desc_next !== desc_t'((desc_head_m + desc_count_m) % NumDescs))
+      fail($sformatf("desc next %0d, model %0d", desc_next, (desc_head_m + desc_count_m) % NumDescs));
     if (wr_gnt !== exp_gnt) fail($sformatf("wr_gnt %b, model %b", wr_gnt, exp_gnt));
     for (int q = 0; q < NumQueues; q++) begin
       if (frontier[q] !== exp_frontier[q])
@@ -587,10 +855,12 @@ module tb_mtm_reserve;
         serial: serial_m,
         first: first,
         split: split,
-        second: second
+        second: second,
+        ring: 0,
+        desc: 0
     };
     egress_m[queue].push_back('{serial: serial_m, base: base, words: words,
-                              fixed_words: fixed_words, seg_end: seg_end});
+                              fixed_words: fixed_words, seg_end: seg_end, mcref: 0, desc: 0});
     serial_m++;
   endfunction
 
@@ -691,6 +961,156 @@ module tb_mtm_reserve;
     end
   endfunction
 
+  // multicast decision, from Reservation of a multicast frame
+  function automatic void mc_decide(be_item_t item, output rsv_status_e status,
+                                    output portmap_t accepted, output portmap_t dropped);
+    int words = item.words;
+    int base;
+    int desc;
+    int c = item.port;
+    portmap_t returns;
+    seg_t [N-1:0] return_seg;
+    accepted = '0;
+    dropped = '0;
+    returns = '0;
+    return_seg = '0;
+    place_m[item.port] = PlaceNone;
+    if (ring_size_m == RingOff) begin
+      status = RsvRingDrop;
+      n_ring_drop++;
+      expect_that(!ring_alloc.valid && ref_return == '0, "ring off, nothing allocated");
+      return;
+    end
+    for (int d = 0; d < N; d++) begin
+      if (item.dest[d] && ref_pending_m[d]) fail("multicast decision with a pending reference");
+    end
+    if (desc_count_m == NumDescs || words > ring_room_m()) begin
+      status = RsvRingDrop;
+      n_ring_drop++;
+      if (desc_count_m == NumDescs) n_desc_full++;
+      else n_ring_full++;
+      expect_that(!ring_alloc.valid && ref_return == '0, "ring full, nothing allocated");
+      return;
+    end
+
+    // destinations
+    for (int d = 0; d < N; d++) begin
+      if (item.dest[d]) begin
+        int used = distance(release_m[d], ptr_m[d]);
+        int fixed_free = SegWords - fix_wrap(queue_m[d].fix_count - int'(evt_m[d].fixed_release));
+        bit room;
+        if (!queue_m[d].in_pool) room = fixed_free >= 1;
+        else if (queue_m[d].offset < SegWords) room = 1;
+        else room = fixed_free >= 1;
+        if (egress_en_m[d] && used < RefLimit && room) accepted[d] = 1'b1;
+      end
+    end
+    dropped = item.dest & ~accepted;
+    n_mc_dest_dropped += $countones(dropped);
+    if (accepted == '0) begin
+      status = RsvDestDrop;
+      n_dest_drop++;
+      expect_that(!ring_alloc.valid && ref_return == '0, "no destination, nothing allocated");
+      return;
+    end
+    status = RsvOk;
+    n_mc_ok++;
+
+    // ring frame and descriptor
+    base = ring_rsv_m;
+    desc = (desc_head_m + desc_count_m) % NumDescs;
+    expect_that(ring_alloc.valid && int'(ring_alloc.words) == words && ring_alloc.dests == accepted,
+                $sformatf("ring alloc %h, model words %0d dests %b", ring_alloc, words, accepted));
+    if (ctx_m[c].active) fail("multicast reservation while the context is busy");
+    ctx_m[c] = '{
+        active: 1,
+        done: 0,
+        queue: RingQ,
+        base: base,
+        next: base,
+        words: words,
+        final_hdr: '0,
+        age: 0,
+        serial: serial_m,
+        first: '{default: 0},
+        split: words,
+        second: '{default: 0},
+        ring: 1,
+        desc: desc
+    };
+    serial_m++;
+    desc_bits_m[desc] = accepted;
+    desc_words_m[desc] = words;
+    desc_written_m[desc] = 0;
+    desc_count_m++;
+    ring_rsv_m = ring_wrap(base + words);
+
+    // one reference per accepted destination
+    for (int d = 0; d < N; d++) begin
+      if (accepted[d]) begin
+        int fixed_words = 0;
+        int seg_end = -1;
+        if (queue_m[d].in_pool && queue_m[d].offset < SegWords) begin
+          int seg = queue_m[d].seg;
+          ref_bank_m[d] = seg_bank(1, seg, d, queue_m[d].offset);
+          ref_row_m[d] = seg_row(queue_m[d].offset);
+          queue_m[d].offset++;
+          if (queue_m[d].offset == SegWords) seg_end = seg;
+          n_ref_segment++;
+        end else begin
+          if (queue_m[d].in_pool) begin
+            int seg = queue_m[d].seg;
+            link_m[seg] = '{set: 1'b1, ret: 1'b1, next: '0};
+            returns[d] = 1'b1;
+            return_seg[d] = seg_t'(seg);
+            queue_m[d].in_pool = 0;
+            queue_m[d].offset = 0;
+            n_ref_return++;
+          end else begin
+            n_ref_fixed++;
+          end
+          ref_bank_m[d] = seg_bank(0, 0, d, queue_m[d].fix_count % SegWords);
+          ref_row_m[d] = seg_row(queue_m[d].fix_count % SegWords);
+          queue_m[d].fix_count = fix_wrap(queue_m[d].fix_count + 1);
+          fixed_words = 1;
+        end
+        ref_pending_m[d] = 1;
+        ref_vpos_m[d] = ptr_m[d];
+        ref_serial_m[d] = serial_m;
+        ref_word_m[d] = ref_word_of(desc, base);
+        egress_m[d].push_back('{serial: serial_m, base: ptr_m[d], words: 1,
+                                fixed_words: fixed_words, seg_end: seg_end, mcref: 1,
+                                desc: desc});
+        serial_m++;
+        ptr_m[d] = wrap(ptr_m[d] + 1);
+      end
+    end
+    if (ref_return !== returns)
+      fail($sformatf("ref_return %b, model %b", ref_return, returns));
+    for (int d = 0; d < N; d++) begin
+      if (returns[d] && ref_return_seg[d] !== return_seg[d])
+        fail($sformatf("ref_return_seg[%0d] %0d, model %0d", d, ref_return_seg[d], return_seg[d]));
+    end
+  endfunction
+
+  // a write lands in a cell, which must not hold an unread word of any queue or the ring
+  function automatic void store_cell(int b, int r, int q, int v);
+    int old_queue = cell_queue[b][r];
+    int old_vpos = cell_vpos[b][r];
+    bit unread = 0;
+    if (old_queue == RingQ) begin
+      unread = ring_distance(ring_rel_m, old_vpos) < ring_distance(ring_rel_m, ring_rsv_m);
+    end else if (old_queue >= 0) begin
+      unread = distance(release_m[old_queue], old_vpos) < distance(
+          release_m[old_queue], ptr_m[old_queue]);
+    end
+    if (unread && !(old_queue == q && old_vpos == v))
+      fail($sformatf("vpos %0d of queue %0d overwrites unread vpos %0d of queue %0d", v, q,
+                     old_vpos, old_queue));
+    cell_queue[b][r] = q;
+    cell_vpos[b][r]  = v;
+  endfunction
+
   // a pool segment returns to the free set
   function automatic void free_segment(int q, int seg);
     if (owner_m[seg] != q) fail($sformatf("segment %0d released by queue %0d", seg, q));
@@ -711,7 +1131,39 @@ module tb_mtm_reserve;
     rsv_status_e be_status;
     logic [N-1:0] idle_return;
 
+    bit ring_free_now;
+    portmap_t mc_accepted;
+    portmap_t mc_dropped;
+
     idle_return = exp_idle_return;
+
+    // ring size decision, in the first cycle of the request with an empty pipeline
+    if (size_req_m && !be_pipe_m[0].valid && !be_pipe_m[1].valid) begin
+      bit ok = 1;
+      if (size_req_value_m != ring_size_m) begin
+        if (desc_count_m != 0) ok = 0;
+        for (int s = 0; s < S; s++) begin
+          if (seg_claimed(size_req_value_m, s) && !seg_claimed(ring_size_m, s) && owner_m[s] >= 0)
+            ok = 0;
+        end
+      end
+      if (!(ring_size_rsp.done && ring_size_rsp.error == !ok))
+        fail($sformatf("ring size response %b%b, model ok %b", ring_size_rsp.done,
+                       ring_size_rsp.error, ok));
+      size_result_m = ok ? 1 : 2;
+      if (ok) begin
+        ring_size_m = size_req_value_m;
+        n_size_ok++;
+      end else begin
+        n_size_error++;
+      end
+      size_req_m = 0;
+    end else if (ring_size_rsp.done) begin
+      fail("ring size response without a decision");
+    end
+
+    // the oldest descriptor with an empty bitmap is freed in this cycle, after the decision
+    ring_free_now = desc_count_m > 0 && desc_bits_m[desc_head_m] == '0;
 
     // scheduled reservations, ascending port
     for (int q = 0; q < NumQueues; q++) begin
@@ -771,26 +1223,25 @@ module tb_mtm_reserve;
         int q = ctx_m[c].queue;
         int b = live_bank[p];
         int r = live_row[p];
-        int old_queue = cell_queue[b][r];
-        int old_vpos = cell_vpos[b][r];
-        if (b >= NumFixedBanks) n_pool_writes++;
-        if (distance(release_m[q], v) >= distance(release_m[q], ptr_m[q]))
-          fail($sformatf("write at vpos %0d of queue %0d outside release..rsv_ptr", v, q));
-        if (old_queue >= 0 && !(old_queue == q && old_vpos == v) && distance(
-                release_m[old_queue], old_vpos
-            ) < distance(
-                release_m[old_queue], ptr_m[old_queue]
-            ))
-          fail($sformatf(
-               "vpos %0d of queue %0d overwrites unread vpos %0d of queue %0d",
-               v,
-               q,
-               old_vpos,
-               old_queue
-               ));
-        cell_queue[b][r] = q;
-        cell_vpos[b][r]  = v;
-        if (wr_req[p].rewrite) begin
+        if (q == RingQ) begin
+          n_ring_writes++;
+          if (ring_distance(ring_rel_m, v) >= ring_distance(ring_rel_m, ring_rsv_m))
+            fail($sformatf("ring write at %0d outside release..rsv_ptr", v));
+          if (ring_distance(ctx_m[c].base, v) >= ctx_m[c].words)
+            fail($sformatf("context %0d writes past its ring frame", c));
+        end else begin
+          if (b >= NumFixedBanks) n_pool_writes++;
+          if (distance(release_m[q], v) >= distance(release_m[q], ptr_m[q]))
+            fail($sformatf("write at vpos %0d of queue %0d outside release..rsv_ptr", v, q));
+        end
+        store_cell(b, r, q, v);
+        if (q == RingQ) begin
+          ctx_m[c].next = ring_wrap(v + 1);
+          if (wr_req[p].last) begin
+            ctx_m[c].active = 0;
+            desc_written_m[ctx_m[c].desc] = 1;
+          end
+        end else if (wr_req[p].rewrite) begin
           ctx_m[c].done = 1;
           ctx_m[c].final_hdr = wr_req[p].data;
           ctx_m[c].next = wrap(ctx_m[c].base + ctx_m[c].words);
@@ -803,6 +1254,16 @@ module tb_mtm_reserve;
             retired_m[ctx_m[c].serial] = 1;
           end
         end
+      end
+    end
+
+    // reference writes
+    for (int d = 0; d < N; d++) begin
+      if (exp_ref_gnt[d]) begin
+        if (ref_bank_m[d] >= NumFixedBanks) n_pool_writes++;
+        store_cell(ref_bank_m[d], ref_row_m[d], d, ref_vpos_m[d]);
+        retired_m[ref_serial_m[d]] = 1;
+        ref_pending_m[d] = 0;
       end
     end
 
@@ -826,10 +1287,12 @@ module tb_mtm_reserve;
     item = be_pipe_m[1];
     be_ok = 0;
     be_status = RsvOk;
+    mc_accepted = '0;
+    mc_dropped = '0;
     if (item.valid) begin
       if ($countones(item.dest) != 1) begin
-        be_status = RsvRingDrop;
-        n_ring_drop++;
+        if (ctx_m[item.port].active) fail("best-effort reservation while the context is busy");
+        mc_decide(item, be_status, mc_accepted, mc_dropped);
       end else begin
         int q = one_dest(item.dest);
         if (ctx_m[item.port].active) fail("best-effort reservation while the context is busy");
@@ -841,7 +1304,23 @@ module tb_mtm_reserve;
     if (item.valid) begin
       be_rsp_m[item.port].valid = 1'b1;
       be_rsp_m[item.port].status = be_status;
-      be_rsp_m[item.port].accepted = be_ok ? item.dest : '0;
+      be_rsp_m[item.port].accepted = be_ok ? item.dest : mc_accepted;
+    end
+    mc_drop_m = mc_dropped;
+    if (!item.valid || $countones(item.dest) == 1)
+      expect_that(!ring_alloc.valid && ref_return == '0, "ring allocation without a multicast");
+
+    // ring release of the oldest free descriptor, then the bit clears of this cycle
+    if (ring_free_now) begin
+      ring_rel_m = ring_wrap(ring_rel_m + desc_words_m[desc_head_m]);
+      desc_head_m = (desc_head_m + 1) % NumDescs;
+      desc_count_m--;
+    end
+    for (int q = 0; q < N; q++) begin
+      if (clear_m[q].valid) begin
+        if (!desc_bits_m[clear_m[q].desc][q]) fail($sformatf("clear of a clear bit by %0d", q));
+        desc_bits_m[clear_m[q].desc][q] = 1'b0;
+      end
     end
 
     // segments released by the egress and by idle returns, free from the next cycle
@@ -873,6 +1352,7 @@ module tb_mtm_reserve;
 
     // egress: whole frames whose writer has retired, and the segment events that follow
     evt_m = '0;
+    clear_m = '0;
     for (int q = 0; q < NumQueues; q++) begin
       bit may_release = egress_credit[q] > 0 || (!egress_stall[q] && $urandom_range(
           99
@@ -886,10 +1366,14 @@ module tb_mtm_reserve;
         end
       end else if (egress_m[q].size() > 0 && may_release) begin
         frame_m_t frame = egress_m[q][0];
-        if (retired_m.exists(frame.serial)) begin
+        if (retired_m.exists(frame.serial) && (!frame.mcref || desc_written_m[frame.desc])) begin
           release_m[q] = wrap(frame.base + frame.words);
           retired_m.delete(frame.serial);
           void'(egress_m[q].pop_front());
+          if (frame.mcref) begin
+            clear_m[q].valid = 1'b1;
+            clear_m[q].desc  = desc_t'(frame.desc);
+          end
           if (egress_credit[q] > 0) egress_credit[q]--;
           if (q < N) begin
             fixed_rel_m[q] = fix_wrap(fixed_rel_m[q] + frame.fixed_words);
@@ -962,6 +1446,7 @@ module tb_mtm_reserve;
           expect_that(cycle - b_ack_cycle[p] == longint'(BeLatency),
                       "best-effort response latency");
           b_status[p] = obs_be_rsp[p].status;
+          accepted_m[p] = obs_be_rsp[p].accepted;
           if (obs_be_rsp[p].status == RsvOk) b_phase[p] = be_granted ? Data : Header;
           else b_phase[p] = Idle;
           b_sent[p] = 0;
@@ -1005,7 +1490,10 @@ module tb_mtm_reserve;
           b_phase[p] = Request;
           b_dest[p] = '0;
           b_dest[p][$urandom_range(N-1)] = 1'b1;
-          if ($urandom_range(19) == 0) b_dest[p][$urandom_range(N-1)] = 1'b1;
+          if ($urandom_range(9) == 0) begin
+            for (int k = 0; k < 3; k++) b_dest[p][$urandom_range(N-1)] = 1'b1;
+          end
+          if ($urandom_range(99) == 0) b_dest[p] = '1;
           b_words[p] = $urandom_range(4) == 0 ? $urandom_range(382, 17) : $urandom_range(40, 17);
         end
         if (!(wr_req[p].valid && !exp_gnt[p] && wr_req[p].cls == ClassBestEffort))
@@ -1048,6 +1536,7 @@ module tb_mtm_reserve;
       if (s_phase[p] != Idle || b_phase[p] != Idle || s_extra[p] || s_extra_wait[p]) return 0;
     end
     for (int c = 0; c < NumContexts; c++) if (ctx_m[c].active) return 0;
+    for (int q = 0; q < N; q++) if (ref_pending_m[q]) return 0;
     return be_pipe_m[0].valid == 0 && be_pipe_m[1].valid == 0;
   endfunction
 
@@ -1466,6 +1955,7 @@ module tb_mtm_reserve;
   task automatic test_pool_full();
     int probe = 15;
     int guard = 0;
+    set_ring_size(RingHalf, 1, "pool full, half ring");
     set_pool(1, 1023);
     egress_stall[probe] = 1;
     be_expect(4, probe, 382, PlaceFixed, "pool full, probe fixed 1");
@@ -1481,7 +1971,10 @@ module tb_mtm_reserve;
       guard++;
       expect_that(guard < 60, "pool full, pool did not fill");
     end
-    expect_that(pool_status.in_use == seg_count_t'(S) && !pool_free_valid, "pool full, in use");
+    expect_that(pool_status.in_use == seg_count_t'(unclaimed_count()) && !pool_free_valid,
+                "pool full, in use");
+    set_ring_size(RingFull, 0, "pool full, a full ring claims held segments");
+    set_ring_size(RingHalf, 1, "pool full, the size in force");
     be_refused(4, probe, 40, RsvPoolFull, "pool full, detour without a free segment");
     set_pool(0, 0);
     be_refused(4, probe, 40, RsvQueueFull, "pool full, pool off");
@@ -1491,7 +1984,9 @@ module tb_mtm_reserve;
     set_pool(1, 0);
     for (int k = 0; k < 4; k++) drain(11 + k);
     drain(probe);
-    expect_that(free_count() == S, "pool full, every segment back");
+    expect_that(free_count() == unclaimed_count(), "pool full, every segment back");
+    set_ring_size(RingFull, 1, "pool full, full ring again");
+    expect_that(free_count() == S - N / FixedBanks, "pool full, a full ring claims N banks");
   endtask
 
   // 412 unread words in the pool segment and 650 in the fixed segment
@@ -1630,15 +2125,258 @@ module tb_mtm_reserve;
     drain(queue);
   endtask
 
-  // multicast is refused while the ring is off
-  task automatic test_multicast();
-    be_frame(9, portmap_t'(3), 20);
+  // ring size change through the pool's request, decided with the pipeline empty
+  task automatic set_ring_size(ring_size_e size, bit expect_ok, string what);
+    int guard = 0;
+    size_req_m = 1;
+    size_req_value_m = size;
+    size_result_m = 0;
+    while (size_req_m) begin
+      step();
+      guard = wait_guard(guard);
+    end
+    expect_that(size_result_m == (expect_ok ? 1 : 2), $sformatf("%s: size result %0d", what,
+                                                                size_result_m));
+  endtask
+
+  task automatic mc_expect(int p, portmap_t dest, int words, rsv_status_e status,
+                           portmap_t accepted, string what);
+    be_frame(p, dest, words);
+    be_wait(p);
+    expect_that(b_status[p] == status && accepted_m[p] == accepted, $sformatf(
+                "%s: %s accepted %b", what, b_status[p].name(), accepted_m[p]));
+  endtask
+
+  function automatic portmap_t dests(int a, int b, int c = -1);
+    portmap_t map = '0;
+    map[a] = 1'b1;
+    map[b] = 1'b1;
+    if (c >= 0) map[c] = 1'b1;
+    return map;
+  endfunction
+
+  // multicast while the ring is off, and size changes with nothing in the ring
+  task automatic test_ring_off();
+    int drops = n_ring_drop;
     settle();
-    expect_that(n_ring_drop > 0, "multicast, ring drop");
+    set_ring_size(RingOff, 1, "ring off");
+    mc_expect(9, dests(0, 1), 20, RsvRingDrop, '0, "ring off, multicast");
+    expect_that(n_ring_drop == drops + 1, "ring off, counted");
+    set_ring_size(RingOff, 1, "ring off, same size");
+    set_ring_size(RingHalf, 1, "half ring");
+    mc_expect(9, dests(0, 1), 20, RsvOk, dests(0, 1), "half ring, multicast");
+    settle();
+    set_ring_size(RingFull, 0, "full ring while a frame is in the ring");
+    drain(0);
+    drain(1);
+    wait_ring_empty();
+    set_ring_size(RingFull, 1, "full ring after the drain");
+  endtask
+
+  // a broadcast reaches every queue in reservation order with unicast frames around it
+  task automatic test_multicast_refs();
+    int refs = n_ref_fixed + n_ref_segment + n_ref_return;
+    int frames = n_mc_ok;
+    set_pool(1, ThresholdReset);
+    be_put(6, 5, 30);
+    mc_expect(4, dests(2, 5, 9), 30, RsvOk, dests(2, 5, 9), "refs, three destinations");
+    be_put(6, 5, 20);
+    mc_expect(7, '1, 64, RsvOk, '1, "refs, broadcast");
+    expect_that(n_mc_ok == frames + 2 && n_ref_fixed + n_ref_segment + n_ref_return == refs + 3 + N,
+                "refs, references placed");
+    settle();
+    for (int q = 0; q < N; q++) drain(q);
+    wait_ring_empty();
+  endtask
+
+  // destinations dropped one by one, and the whole frame when none is left
+  task automatic test_dest_drops();
+    int queue = 12;
+    int dropped = n_mc_dest_dropped;
+    set_pool(0, ThresholdReset);
+    egress_en_m[3] = 1'b0;
+    mc_expect(0, dests(3, 4), 24, RsvOk, dests(4, 4), "drops, disabled destination");
+    step();
+    egress_en_m[4] = 1'b0;
+    mc_expect(0, dests(3, 4), 24, RsvDestDrop, '0, "drops, every destination disabled");
+    egress_en_m = '1;
+    expect_that(n_mc_dest_dropped == dropped + 3, "drops, counted per destination");
+
+    // a queue at the reference limit
+    egress_stall[queue] = 1;
+    be_expect(1, queue, 382, PlaceFixed, "drops, fill 1");
+    be_expect(1, queue, 382, PlaceFixed, "drops, fill 2");
+    be_expect(1, queue, SegWords - 764 - 1, PlaceFixed, "drops, fill 3");
+    mc_expect(0, dests(queue, 4), 24, RsvOk, dests(queue, 4), "drops, one word below the limit");
+    mc_expect(0, dests(queue, 4), 24, RsvOk, dests(4, 4), "drops, at the limit");
+    settle();
+    set_pool(1, ThresholdReset);
+    drain(queue);
+    drain(4);
+  endtask
+
+  // a pending reference refuses a multicast request for its queue until it is written
+  task automatic test_retry();
+    int queue = 10;
+    int guard = 0;
+    int retries;
+    int bank;
+    settle();
+    bank = seg_bank(0, 0, queue, queue_m[queue].fix_count % SegWords);
+    busy_force = '0;
+    busy_force[bank] = 1'b1;
+    mc_expect(2, dests(queue, 11), 10, RsvOk, dests(queue, 11), "retry, first reference");
+    expect_that(ref_pending_m[queue], "retry, reference held by a read");
+    retries = n_retry;
+    be_frame(3, dests(queue, 13), 12);
+    be_frame(5, portmap_t'(1) << queue, 8);
+    while (n_retry < retries + 3) begin
+      step();
+      guard = wait_guard(guard);
+    end
+    expect_that(place_m[5] == PlaceFixed, "retry, unicast placed behind the reference");
+    expect_that(b_phase[3] != Idle && ref_pending_m[queue], "retry, request still waiting");
+    busy_force = '0;
+    be_wait(3);
+    be_wait(5);
+    expect_that(b_status[3] == RsvOk && accepted_m[3] == dests(queue, 13), "retry, accepted after");
+    settle();
+    drain(queue);
+    drain(11);
+    drain(13);
+  endtask
+
+  // references in a pool segment, at its exact end, and never as a detour
+  task automatic test_ref_segments();
+    int queue = 8;
+    int p = 1;
+    int segment_refs = n_ref_segment;
+    int returns = n_ref_return;
+    int fixed_refs = n_ref_fixed;
+    settle();
+    drain(queue);
+    set_pool(1, 1023);
+    egress_stall[queue] = 1;
+    be_expect(p, queue, 382, PlaceFixed, "ref seg, fixed 1");
+    be_expect(p, queue, 382, PlaceFixed, "ref seg, fixed 2");
+    be_expect(p, queue, 236, PlaceFixed, "ref seg, fixed 3");
+    be_expect(p, queue, 40, PlaceDetour, "ref seg, detour");
+    release_frames(queue, 3);
+    mc_expect(0, dests(queue, 0), 20, RsvOk, dests(queue, 0), "ref seg, reference in the segment");
+    expect_that(n_ref_segment == segment_refs + 1, "ref seg, placed in the segment");
+    be_expect(p, queue, 382, PlaceSegment, "ref seg, segment 1");
+    be_expect(p, queue, 382, PlaceSegment, "ref seg, segment 2");
+    be_expect(p, queue, SegWords - 805, PlaceSegment, "ref seg, to the segment end");
+    expect_that(queue_m[queue].offset == SegWords, "ref seg, segment full");
+    release_frames(queue, 3);
+    mc_expect(0, dests(queue, 0), 20, RsvOk, dests(queue, 0), "ref seg, reference at the end");
+    expect_that(n_ref_return == returns + 1 && !queue_m[queue].in_pool,
+                "ref seg, continuation set to the return point");
+    drain(queue);
+    drain(0);
+
+    // above the threshold a reference stays in the fixed segment
+    set_pool(1, 0);
+    egress_stall[queue] = 1;
+    be_expect(p, queue, 20, PlaceFixed, "ref no detour, first frame");
+    mc_expect(0, dests(queue, 0), 20, RsvOk, dests(queue, 0), "ref no detour, reference");
+    expect_that(n_ref_fixed >= fixed_refs + 2 && !queue_m[queue].in_pool,
+                "ref no detour, fixed segment");
+    be_expect(p, queue, 20, PlaceDetour, "ref no detour, unicast detours");
+    drain(queue);
+    drain(0);
+    set_pool(1, ThresholdReset);
+  endtask
+
+  // every descriptor in use, then a ring without room
+  task automatic test_ring_exhaustion();
+    int slow = 14;
+    int other = 15;
+    int guard = 0;
+    settle();
+    egress_stall[slow] = 1;
+    while (desc_count_m < NumDescs) begin
+      for (int p = 0; p < 4; p++) begin
+        if (b_phase[p] == Idle && desc_count_m + p < NumDescs) be_frame(p, dests(slow, other), 2);
+      end
+      step();
+      guard++;
+      expect_that(guard < 40 * NumDescs, "exhaustion, descriptors did not fill");
+    end
+    settle();
+    mc_expect(5, dests(slow, other), 2, RsvRingDrop, '0, "exhaustion, no descriptor");
+    expect_that(n_desc_full > 0, "exhaustion, counted");
+    drain(slow);
+    drain(other);
+    wait_ring_empty();
+
+    // ring words
+    egress_stall[slow] = 1;
+    guard = 0;
+    while (ring_room_m() >= 382) begin
+      mc_expect(6, dests(slow, other), 382, RsvOk, dests(slow, other), "room, fill");
+      guard++;
+      expect_that(guard < 100, "room, ring did not fill");
+    end
+    mc_expect(6, dests(slow, other), 382, RsvRingDrop, '0, "room, no room");
+    expect_that(n_ring_full > 0, "room, counted");
+    if (ring_room_m() >= 2) mc_expect(6, dests(slow, other), 2, RsvOk, dests(slow, other),
+                                      "room, small frame still fits");
+    drain(slow);
+    drain(other);
+    wait_ring_empty();
+  endtask
+
+  task automatic wait_ring_empty();
+    int guard = 0;
+    while (desc_count_m != 0) begin
+      step();
+      guard++;
+      expect_that(guard < 2 * NumDescs + 100, "ring did not empty");
+    end
+  endtask
+
+  // random traffic stops, every queue drains and the ring takes a new size
+  task automatic quiet_size_change(ring_size_e size);
+    generate_on = 0;
+    for (int p = 0; p < N; p++) begin
+      s_hold[p] = 0;
+      s_hold_rewrite[p] = 0;
+      b_hold[p] = 0;
+      idle_block[p] = 0;
+    end
+    settle();
+    for (int q = 0; q < NumQueues; q++) egress_rate[q] = 100;
+    for (int q = 0; q < N; q++) drain(q);
+    wait_ring_empty();
+    set_ring_size(size, 1, "random, size change");
+    generate_on = 1;
+  endtask
+
+  // a size request waits for the pipeline and holds the acknowledges
+  task automatic test_size_hold();
+    int guard = 0;
+    settle();
+    be_frame(9, dests(1, 2), 20);
+    be_frame(10, portmap_t'(1) << 3, 20);
+    step();
+    size_req_m = 1;
+    size_req_value_m = RingFull;
+    size_result_m = 0;
+    while (size_req_m) begin
+      step();
+      guard = wait_guard(guard);
+    end
+    expect_that(size_result_m == 1 && n_hold_cycles > 0, "hold, same size taken");
+    settle();
+    drain(1);
+    drain(2);
+    drain(3);
   endtask
 
   initial begin
     static int thresholds[5] = '{0, 300, ThresholdReset, 900, 1023};
+    static ring_size_e ring_sizes[3] = '{RingHalf, RingOff, RingFull};
     void'($urandom(Seed));
     rst_n = 1'b0;
     sched_req = '0;
@@ -1647,6 +2385,13 @@ module tb_mtm_reserve;
     rd_busy = '0;
     release_pos = '0;
     pool_cfg = '0;
+    egress_en = '1;
+    ring_size = RingOff;
+    ring_rsv = '0;
+    ring_room = '0;
+    desc_free = 1'b0;
+    desc_next = '0;
+    rsv_hold = 1'b0;
     be_read_evt = '0;
     be_idle = '0;
     cycle = 0;
@@ -1682,7 +2427,7 @@ module tb_mtm_reserve;
     test_four_sched();
     test_room();
     test_late_rewrite();
-    test_multicast();
+    test_ring_off();
     test_threshold_detour();
     test_fit_detour();
     test_exact_end();
@@ -1693,6 +2438,12 @@ module tb_mtm_reserve;
     test_live_shared();
     test_live_release();
     test_idle_interlock();
+    test_multicast_refs();
+    test_dest_drops();
+    test_retry();
+    test_ref_segments();
+    test_ring_exhaustion();
+    test_size_hold();
     $display("directed tests done at cycle %0d", cycle);
 
     for (int q = 0; q < NumQueues; q++) egress_rate[q] = (q % 5 == 0) ? 3 : 40;
@@ -1705,6 +2456,9 @@ module tb_mtm_reserve;
         idle_block[q]  = $urandom_range(7) == 0;
         egress_rate[q] = $urandom_range(3) == 0 ? 0 : 40;
       end
+      egress_en_m = '1;
+      if ($urandom_range(3) == 0) egress_en_m[$urandom_range(N - 1)] = 1'b0;
+      if (k % 10 == 9) quiet_size_change(ring_sizes[(k / 10) % 3]);
       steps(1000);
     end
     generate_on = 0;
@@ -1719,7 +2473,8 @@ module tb_mtm_reserve;
       egress_rate[q] = 100;
     end
     for (int q = 0; q < N; q++) drain(q);
-    expect_that(free_count() == S, "segments left held after the drain");
+    wait_ring_empty();
+    expect_that(free_count() == unclaimed_count(), "segments left held after the drain");
 
     $display("cycles %0d checks %0d frames %0d", cycle, checks, n_frames);
     $display("collisions %0d read blocks %0d same-cycle queues %0d back-to-back %0d", n_collision,
@@ -1744,6 +2499,18 @@ module tb_mtm_reserve;
     expect_that(n_exact_end > 0 && n_open_decided > 0 && n_idle_return > 20 && n_retire > 20,
                 "coverage, segment ends");
     expect_that(n_frames > 1000, "coverage, frames");
+    $display("multicast: ok %0d retry %0d destination drops %0d frames without destination %0d",
+             n_mc_ok, n_retry, n_mc_dest_dropped, n_dest_drop);
+    $display("references: fixed %0d segment %0d return %0d read blocks %0d collisions %0d",
+             n_ref_fixed, n_ref_segment, n_ref_return, n_ref_blocked, n_ref_collision);
+    $display("ring: writes %0d collisions %0d no descriptor %0d no room %0d sizes %0d refused %0d",
+             n_ring_writes, n_ring_collision, n_desc_full, n_ring_full, n_size_ok, n_size_error);
+    expect_that(n_mc_ok > 200 && n_retry > 20 && n_mc_dest_dropped > 10 && n_dest_drop > 0,
+                "coverage, multicast");
+    expect_that(n_ref_segment > 10 && n_ref_return > 0 && n_ref_collision > 10 &&
+                    n_ref_blocked > 10, "coverage, references");
+    expect_that(n_ring_collision > 10 && n_desc_full > 0 && n_ring_full > 0 && n_size_error > 0,
+                "coverage, ring");
     $display("PASS");
     $finish;
   end
