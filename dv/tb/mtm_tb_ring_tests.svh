@@ -49,6 +49,13 @@
     return dest;
   endfunction
 
+  // a destination bit may name the source port itself
+  function automatic portmap_t random_group_any();
+    portmap_t dest;
+    do dest = portmap_t'({$urandom, $urandom}); while ($countones(dest) < 2);
+    return dest;
+  endfunction
+
   // copies named in deliver must be sent, those in skip must not
   function automatic void mc_expect(mtm_frame frame, portmap_t deliver, portmap_t skip);
     env.model.mc_deliver[frame.id] = deliver;
@@ -170,7 +177,7 @@
             int count = $urandom_range(1, 2);
             for (int k = 0; k < count; k++) begin
               if ($urandom_range(0, 1) != 0) begin
-                dest = random_group(p);
+                dest = ($urandom_range(0, 3) == 0) ? random_group_any() : random_group(p);
                 frame = send(p, dest, 1'b0, 0, random_length(MinFrameBytes, 300));
                 mc_must_deliver(frame);
                 copies += $countones(dest);
