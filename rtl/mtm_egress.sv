@@ -18,6 +18,9 @@ module mtm_egress
     input  link_t        [NumPoolSegs-1:0] link_i,
     input  logic                           be_idle_return_i,
     output logic                           be_idle_o,
+    input  ring_size_e                     ring_size_i,
+    input  ring_vpos_t                     ring_frontier_i,
+    output desc_clear_t                    desc_clear_o,
     output be_read_evt_t                   be_read_evt_o,
     output vpos_t                          be_release_o,
     output vpos_t                          sched_release_o,
@@ -38,7 +41,7 @@ module mtm_egress
     output egr_evt_t                       evt_o
 );
 
-  localparam int unsigned FifoDepth = 8;
+  localparam int unsigned FifoDepth = RingBufWords;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned PaceLag = 1;
   localparam int unsigned PaceW = AgeW + 8;
@@ -123,6 +126,9 @@ module mtm_egress
       .link_i          (link_i),
       .be_idle_return_i(be_idle_return_i),
       .be_idle_o       (be_idle_o),
+      .ring_size_i     (ring_size_i),
+      .ring_frontier_i (ring_frontier_i),
+      .desc_clear_o    (desc_clear_o),
       .be_read_evt_o   (be_read_evt_o),
       .sched_open_i    (gate_status_i.sched_open),
       .fifo_count_i    (fifo_count),

@@ -19,6 +19,9 @@ module mtm_egress_reader
     input  link_t        [NumPoolSegs-1:0] link_i,
     input  logic                           be_idle_return_i,
     output logic                           be_idle_o,
+    input  ring_size_e                     ring_size_i,
+    input  ring_vpos_t                     ring_frontier_i,
+    output desc_clear_t                    desc_clear_o,
     output be_read_evt_t                   be_read_evt_o,
     input  logic                           sched_open_i,
     input  logic         [ FifoCountW-1:0] fifo_count_i,
@@ -46,11 +49,12 @@ module mtm_egress_reader
   localparam int unsigned ReadLatency = 3;
   localparam int unsigned DescDepth = 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RdIdle,
     RdHeader,
     RdReread,
-    RdData
+    RdData,
+    RdRing
   } rd_state_e;
 
   typedef struct packed {
@@ -126,6 +130,17 @@ module mtm_egress_reader
   logic run_ready;
   logic next_written;
 
+  // ring frame behind a reference
+  logic ring_enter;
+  logic ring_hdr_back;
+  logic ring_started;
+  logic ring_issue;
+  logic ring_issue_hdr;
+  bank_cmd_t ring_cmd;
+  logic ring_active;
+  logic ring_done;
+  logic ring_ready;
+
   assign rd_hdr = header_t'(rd_data_i);
   assign final_errored = head_status_i.final_hdr.errored;
   assign final_len = head_status_i.final_hdr.len_bytes;
@@ -193,6 +208,7 @@ module mtm_egress_reader
     tail_words = '0;
     tail_len = '0;
     reader_skip_evt = 1'b0;
+    ring_enter = 1'b0;
     read_frame = 1'b0;
     read_limit_ok = 1'b0;
     release_d = release_q;
@@ -210,7 +226,12 @@ module mtm_egress_reader
       RdHeader: begin
         if (hdr_back) begin
           rd_rsv_d = rd_hdr.rsv_words;
-          if (rd_cls_q == ClassBestEffort) begin
+          if ((rd_cls_q == ClassBestEffort) && rd_hdr.mcref) begin
+            // a reference takes one word of the queue and sends the reader to the ring
+            rd_rsv_d   = rsv_t'(1);
+            ring_enter = !flush_i;
+            rd_state_d = RdRing;
+          end else if (rd_cls_q == ClassBestEffort) begin
             rd_known_d = 1'b1;
             rd_words_d = data_words(rd_hdr.len_bytes);
             desc_push = 1'b1;
@@ -295,6 +316,33 @@ module mtm_egress_reader
         end
       end
 
+      // ring frame, its header parsed here and its words read by the ring reader
+      RdRing: begin
+        if (ring_hdr_back) begin
+          rd_known_d = 1'b1;
+          rd_words_d = data_words(rd_hdr.len_bytes);
+          desc_push = 1'b1;
+          desc_push_val = '{
+              cls: ClassBestEffort,
+              known: 1'b1,
+              skip: 1'b0,
+              started: 1'b0,
+              refused: 1'b0,
+              passed: 1'b0,
+              errored: 1'b0,
+              words: data_words(rd_hdr.len_bytes),
+              len_bytes: rd_hdr.len_bytes,
+              itime: rd_hdr.itime,
+              age: AgeMax
+          };
+        end
+        if (ring_done) begin
+          read_ptr_d[ClassBestEffort] = rd_base_q + 1'b1;
+          be_ptr_load = 1'b1;
+          rd_state_d = RdIdle;
+        end
+      end
+
       default: begin
         rd_state_d = RdIdle;
       end
@@ -354,9 +402,12 @@ module mtm_egress_reader
       end
     end
 
-    // release holds the header of every frame that has not started
+    // release holds the header of every frame that has not started, and passes a reference
+    // together with the clear of its descriptor bit
     for (int unsigned c = 0; c < 2; c++) begin
-      if (((rd_state_q != RdIdle) || !desc_settled) && (rd_cls_q == class_e'(c))) begin
+      if ((class_e'(c) == ClassBestEffort) && (ring_done || (flush_i && drop_i && ring_active))) begin
+        release_d[c] = rd_base_q + 1'b1;
+      end else if (((rd_state_q != RdIdle) || !desc_settled) && (rd_cls_q == class_e'(c))) begin
         release_d[c] = rd_base_q;
       end else if (vpos_not_behind(frontier[c], read_ptr_q[c])) begin
         release_d[c] = read_ptr_q[c];
@@ -371,7 +422,9 @@ module mtm_egress_reader
 
   always_comb begin
     rd_cmd_d = '0;
-    if (hdr_issue || data_issue) begin
+    if (ring_issue) begin
+      rd_cmd_d = ring_cmd;
+    end else if (hdr_issue || data_issue) begin
       if (issue_cls == ClassScheduled) begin
         rd_cmd_d.en   = 1'b1;
         rd_cmd_d.bank = fixed_bank(queue_of(ClassScheduled, port_t'(Port)), issue_vpos);
@@ -381,8 +434,36 @@ module mtm_egress_reader
                              hdr_issue ? be_ptr_run : be_data_run, issue_vpos);
       end
     end
-    tag_d = '{valid: hdr_issue || data_issue, header: hdr_issue};
+    tag_d = '{valid: hdr_issue || data_issue || ring_issue, header: hdr_issue || ring_issue_hdr};
   end
+
+  // ring reader
+  assign ring_hdr_back = hdr_back && (rd_state_q == RdRing);
+  assign ring_started  = (desc_count_q != '0) && desc_q[desc_tail].started;
+
+  mtm_egress_ring #(
+      .Port(Port)
+  ) u_ring (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ring_size_i    (ring_size_i),
+      .ring_frontier_i(ring_frontier_i),
+      .enter_i        (ring_enter),
+      .ref_i          (rd_data_i),
+      .hdr_back_i     (ring_hdr_back),
+      .hdr_i          (rd_data_i),
+      .fifo_room_i    (fifo_room),
+      .flush_i        (flush_i),
+      .drop_i         (drop_i),
+      .started_i      (ring_started),
+      .issue_o        (ring_issue),
+      .issue_hdr_o    (ring_issue_hdr),
+      .cmd_o          (ring_cmd),
+      .active_o       (ring_active),
+      .done_o         (ring_done),
+      .ready_o        (ring_ready),
+      .desc_clear_o   (desc_clear_o)
+  );
 
   mtm_egress_runs u_runs (
       .clk_i        (clk_i),
@@ -508,7 +589,11 @@ module mtm_egress_reader
   always_comb begin
     vpos_t filled;
     filled = be_frontier_i - rd_base_q;
-    be_complete_o = !filled[VposW-1] && (filled >= VposW'(rd_rsv_q));
+    if (rd_state_q == RdRing) begin
+      be_complete_o = ring_ready;
+    end else begin
+      be_complete_o = !filled[VposW-1] && (filled >= VposW'(rd_rsv_q));
+    end
   end
 
   assign rd_cmd_o = rd_cmd_q;
@@ -527,10 +612,12 @@ module mtm_egress_reader
   // reads stay behind the frontier
   `MTM_ASSERT(a_read_behind_frontier, hdr_issue || data_issue |-> vpos_ahead(frontier[issue_cls],
                                                                              issue_vpos))
-  `MTM_ASSERT(a_one_read, !(hdr_issue && data_issue))
+  `MTM_ASSERT(a_one_read, $onehot0({hdr_issue, data_issue, ring_issue}))
+  `MTM_ASSERT(a_ring_in_ring_state, ring_issue || ring_done |-> rd_state_q == RdRing)
+  `MTM_ASSERT(a_ring_state_active, (rd_state_q == RdRing) |-> ring_active)
   `MTM_ASSERT(a_sched_read_open, hdr_issue && (issue_cls == ClassScheduled) |-> sched_open_i)
   `MTM_ASSERT_KNOWN(a_header_known, hdr_back ? rd_data_i : '0)
-  `MTM_ASSERT(a_unicast_header, hdr_back |-> !rd_hdr.mcref)
+  `MTM_ASSERT(a_sched_header, hdr_back && (rd_cls_q == ClassScheduled) |-> !rd_hdr.mcref)
   `MTM_ASSERT(a_be_data_in_run, data_issue && (rd_cls_q == ClassBestEffort) |-> be_data_ready)
   `MTM_ASSERT(a_be_idle_return, be_idle_return_i |-> be_idle_o && !be_frame)
 

@@ -150,8 +150,10 @@ module mtm_egress_runs
   // release stays behind the read position and names the same segment there
   `MTM_ASSERT(a_release_behind_read, vpos_not_behind(frame_i ? next_i : ptr_i, release_i))
   `MTM_ASSERT(a_release_behind_frame, frame_i |-> vpos_not_behind(base_i, release_i))
-  `MTM_ASSERT(a_release_run_matches, !frame_i && (release_i == ptr_i) |-> run_same(release_run_q,
-                                                                                   ptr_base))
+  // A reference releases with its frame end, when the read position's run is not resolved yet.
+  `MTM_ASSERT(a_release_run_matches,
+              !frame_i && !ptr_from_frame_q && (release_i == ptr_i) |-> run_same(release_run_q,
+                                                                                 ptr_base))
   `MTM_ASSERT(a_idle_return_pool, idle_return_i |-> release_run_q.pool)
 
 endmodule

@@ -39,6 +39,9 @@ module tb_mtm_egress;
   logic be_idle_return;
   logic be_idle;
   be_read_evt_t be_read_evt;
+  ring_size_e ring_size;
+  ring_vpos_t ring_frontier;
+  desc_clear_t desc_clear;
 
   mtm_egress #(
       .Port(Port)
@@ -55,6 +58,9 @@ module tb_mtm_egress;
       .link_i          (link),
       .be_idle_return_i(be_idle_return),
       .be_idle_o       (be_idle),
+      .ring_size_i     (ring_size),
+      .ring_frontier_i (ring_frontier),
+      .desc_clear_o    (desc_clear),
       .be_read_evt_o   (be_read_evt),
       .be_release_o    (be_release),
       .sched_release_o (sched_release),
@@ -95,6 +101,15 @@ module tb_mtm_egress;
     int first_valid;
     int header_reads;
     bit port_underrun;
+    // a reference in the best-effort queue and its ring frame
+    bit ring;
+    int ring_base;
+    int desc;
+    int ring_done;
+    int ref_reads;
+    int ring_header_reads;
+    int last_read;
+    int first_beat;
   endclass
 
   localparam int StartAny = 0;
@@ -244,7 +259,7 @@ module tb_mtm_egress;
   endfunction
 
   function automatic int grant_seg();
-    for (int s = 0; s < NumPoolSegs; s++) begin
+    for (int s = 0; s < NumPoolSegs - int'(ring_banks(ring_size)) / FixedBanks; s++) begin
       if (!seg_held[s]) begin
         seg_held[s] = 1'b1;
         link_set[s] = 1'b0;
@@ -380,6 +395,8 @@ module tb_mtm_egress;
     f.outputs = 1'b1;
     f.start_mode = StartAny;
     f.first_valid = -1;
+    f.last_read = -1;
+    f.first_beat = -1;
     frames[qi].push_back(f);
     return f;
   endfunction
@@ -437,6 +454,203 @@ module tb_mtm_egress;
     return f;
   endfunction
 
+  // multicast ring: frames in ring order until their descriptor bit is cleared
+  localparam int RingVposMask = (1 << RingVposW) - 1;
+
+  frame_c ring_list[$];
+  frame_c ring_cur;
+  int ring_rsv;
+  int ring_desc_next;
+  int ring_next;
+  int ring_pass[$];
+  int reset_cycle;
+  int release_prev;
+  int count_ring_frames;
+  int count_ring_clear;
+  int count_ring_reads;
+
+  function automatic int rmask(int v);
+    return v & RingVposMask;
+  endfunction
+
+  function automatic int ring_r();
+    return int'(ring_banks(ring_size));
+  endfunction
+
+  // ring bank offered to this egress in cycle c, or -1
+  function automatic int offer_of(int c);
+    int k;
+    int sum;
+    if (ring_r() == 0) return -1;
+    k   = NumPorts / ring_r();
+    sum = (c - reset_cycle) % NumPorts + Port;
+    if (sum % k != 0) return -1;
+    return (sum / k) % ring_r();
+  endfunction
+
+  function automatic int ring_bank_of(int v);
+    return NumBanks - ring_r() + v % ring_r();
+  endfunction
+
+  function automatic int ring_row_of(int v);
+    return (v / ring_r()) % BankWords;
+  endfunction
+
+  function automatic int ring_used();
+    if (ring_list.size() == 0) return 0;
+    return rmask(ring_rsv - ring_list[0].ring_base);
+  endfunction
+
+  function automatic void ring_write(frame_c f);
+    int words;
+    words = (f.len + 3) / 4;
+    mem[ring_bank_of(f.ring_base)][ring_row_of(f.ring_base)] =
+        header_word(f.itime, 1'b0, 1'b0, words + 1, f.len);
+    for (int k = 1; k <= words; k++) begin
+      mem[ring_bank_of(rmask(f.ring_base+k))][ring_row_of(rmask(f.ring_base+k))] = data_word(f, k);
+    end
+  endfunction
+
+  // ring frontier: header of the oldest frame not completely written, else the ring reservation
+  function automatic void drive_ring(int c);
+    int front;
+    front = ring_rsv;
+    foreach (ring_list[i]) begin
+      if (ring_list[i].ring_done == c) ring_write(ring_list[i]);
+    end
+    foreach (ring_list[i]) begin
+      if (ring_list[i].created > c || ring_list[i].ring_done > c) begin
+        front = ring_list[i].ring_base;
+        break;
+      end
+    end
+    ring_frontier = ring_vpos_t'(front);
+  endfunction
+
+  // reference reserved in cycle s, its ring frame completely written in cycle s + delay
+  function automatic frame_c plan_ring(int s, int len, int delay, bit pool);
+    frame_c f;
+    int words;
+    words = (len + 3) / 4 + 1;
+    if (ring_used() + words > int'(ring_words(ring_size)))
+      $fatal(1, "test plan overfills the ring");
+    if (delay < 1) $fatal(1, "test plan: ring frame written before its reference");
+    f = new_frame(1'b0, len, 1);
+    f.ring = 1'b1;
+    f.ring_base = ring_rsv;
+    f.desc = ring_desc_next;
+    f.ring_done = s + delay;
+    f.created = s;
+    f.hdr_write = s;
+    f.last_write = s;
+    f.rewrite = -1;
+    ring_desc_next = (ring_desc_next + 1) % NumDescs;
+    ring_rsv = rmask(ring_rsv + words);
+    ring_list.push_back(f);
+    count_ring_frames++;
+    place_be(f.base, 1, pool, s);
+    return f;
+  endfunction
+
+  // every ring read on an offered bank, in frame order and behind the ring frontier
+  task automatic check_ring_read();
+    int j;
+    int k;
+    int words;
+    j = int'(rd_cmd.bank) - (NumBanks - ring_r());
+    if (offer_of(cycle) != j) begin
+      $fatal(1, "cycle %0d: ring bank %0d read, offered %0d", cycle, j, offer_of(cycle));
+    end
+    if (ring_cur == null) $fatal(1, "cycle %0d: ring read without a reference", cycle);
+    if (j != ring_next % ring_r() || int'(rd_cmd.row) != ring_row_of(ring_next)) begin
+      $fatal(1, "cycle %0d: ring read bank %0d row %0d, want word %0d", cycle, j, rd_cmd.row,
+             ring_next);
+    end
+    if (cycle - 1 < ring_cur.ring_done) begin
+      $fatal(1, "cycle %0d: ring frame %0d read before it was written", cycle, ring_cur.id);
+    end
+    words = (ring_cur.len + 3) / 4;
+    k = rmask(ring_next - ring_cur.ring_base);
+    if (k == 0) begin
+      ring_cur.ring_header_reads++;
+    end else begin
+      if (k > words) $fatal(1, "cycle %0d: ring frame %0d read past its end", cycle, ring_cur.id);
+      ring_pass.push_back(cycle);
+      if (k == words) ring_cur.last_read = cycle;
+    end
+    ring_next = rmask(ring_next + 1);
+    count_ring_reads++;
+  endtask
+
+  // the clear comes after the last read and the first beat, or with a too_long drop, and the
+  // release passes the reference in the same cycle
+  task automatic check_ring_clear();
+    frame_c f;
+    int want;
+    if (ring_list.size() == 0) $fatal(1, "cycle %0d: descriptor clear without a frame", cycle);
+    f = ring_list[0];
+    if (int'(desc_clear.desc) != f.desc) begin
+      $fatal(1, "cycle %0d: clear of descriptor %0d, want %0d", cycle, desc_clear.desc, f.desc);
+    end
+    if (f.outputs) begin
+      if (f.last_read < 0 || f.first_beat < 0) begin
+        $fatal(1, "cycle %0d: ring frame %0d cleared before read and start", cycle, f.id);
+      end
+      want = (f.last_read > f.first_beat + 1) ? f.last_read : f.first_beat + 1;
+    end else begin
+      if (!evt.too_long) $fatal(1, "cycle %0d: dropped ring frame cleared alone", cycle);
+      want = cycle;
+    end
+    if (cycle != want) begin
+      $fatal(1, "ring frame %0d: cleared in cycle %0d, want %0d", f.id, cycle, want);
+    end
+    if (int'(be_release) != vmask(f.base + 1) || !vpos_not_behind_tb(f.base, release_prev)) begin
+      $fatal(1, "cycle %0d: release %0d (before %0d) with the clear of reference %0d", cycle,
+             be_release, release_prev, f.base);
+    end
+    void'(ring_list.pop_front());
+    if (ring_cur == f) ring_cur = null;
+    count_ring_clear++;
+  endtask
+
+  task automatic check_ring();
+    bit ring_bank;
+    ring_bank = rd_cmd.en && ring_r() > 0 && int'(rd_cmd.bank) >= NumBanks - ring_r();
+    if (ring_bank) begin
+      check_ring_read();
+    end else if (rd_cmd.en && ring_list.size() != 0 && ring_list[0].created <= cycle &&
+                 int'(rd_cmd.bank) == place_bank[ring_list[0].base] &&
+                 int'(rd_cmd.row) == place_row[ring_list[0].base]) begin
+      // reference read, a new pass over its ring frame
+      ring_cur = ring_list[0];
+      ring_cur.ref_reads++;
+      ring_next = ring_cur.ring_base;
+      ring_pass.delete();
+    end
+    if (desc_clear.valid) check_ring_clear();
+    release_prev = int'(be_release);
+  endtask
+
+  // decided in the cycle three before the first beat, aligned and with the lead words read
+  task automatic check_ring_start(frame_c f);
+    int words;
+    int lead;
+    int n;
+    int at;
+    words = (f.len + 3) / 4;
+    lead = (words < int'(RingLeadWords)) ? words : int'(RingLeadWords);
+    n = 0;
+    foreach (ring_pass[i]) if (ring_pass[i] <= cycle - 3) n++;
+    if (f != ring_cur) $fatal(1, "ring frame %0d starts outside its pass", f.id);
+    if (n < lead) $fatal(1, "ring frame %0d started with %0d words read", f.id, n);
+    if (n < words) begin
+      at = (offer_of(cycle - 2) >= 0) ? cycle - 2 : cycle - 1;
+      if (offer_of(at) != rmask(f.ring_base + 1 + n) % ring_r()) begin
+        $fatal(1, "ring frame %0d started unaligned", f.id);
+      end
+    end
+  endtask
+
   function automatic int retire_cycle(frame_c f);
     return f.sched ? f.rewrite + 1 : f.last_write;
   endfunction
@@ -464,7 +678,9 @@ module tb_mtm_egress;
       foreach (frames[qi][i]) begin
         frame_c f;
         f = frames[qi][i];
-        if (f.hdr_write == c - 1) begin
+        if (f.hdr_write == c - 1 && f.ring) begin
+          mem_write(1'b0, f.base, ref_word(desc_t'(f.desc), ring_vpos_t'(f.ring_base)));
+        end else if (f.hdr_write == c - 1) begin
           mem_write(f.sched, f.base, header_word(f.itime, 1'b0, f.sched, f.rsv, f.sched ? 0 : f.len
                     ));
         end
@@ -507,6 +723,7 @@ module tb_mtm_egress;
     end
 
     drive_pool(c);
+    drive_ring(c);
     be_idle_return = idle_return_on && model_in_pool && be_idle && (be_release == be_rsv_ptr) &&
         !be_outstanding(c);
 
@@ -599,7 +816,12 @@ module tb_mtm_egress;
         frame_first_valid = cycle;
         beat_index = 0;
         check_be_start();
+        if (expected.size() != 0) begin
+          expected[0].first_beat = cycle;
+          if (expected[0].ring) check_ring_start(expected[0]);
+        end
       end
+      check_ring();
       check_query();
       check_pool();
       if (race_armed && first_fit_query < 0 && query_prev && gate_status.be_fits &&
@@ -792,7 +1014,7 @@ module tb_mtm_egress;
     limit = cycle + 20000;
     forever begin
       bit busy;
-      busy = (expected.size() != 0) || m_tvalid;
+      busy = (expected.size() != 0) || m_tvalid || (ring_list.size() != 0);
       for (int qi = 0; qi < 2; qi++) begin
         foreach (frames[qi][i]) if (cycle <= retire_cycle(frames[qi][i]) + 2) busy = 1'b1;
       end
@@ -1432,6 +1654,207 @@ module tb_mtm_egress;
     if (count_too_long - drops + sent != RandomFrames) $fatal(1, "random pool traffic lost frames");
   endtask
 
+  task automatic set_ring(ring_size_e size);
+    drain();
+    ring_size = size;
+    wait_cycles(4);
+  endtask
+
+  // unicast frames and references in one queue leave in reservation order, with ring frames
+  // written before and long after their references
+  task automatic test_ring_order();
+    frame_c f;
+    int clears;
+    clears = count_ring_clear;
+    for (int i = 0; i < 6; i++) begin
+      f = plan_be(cycle + 2, 64 + 40 * i);
+      expect_frame(f, StartAny, 0);
+      f = plan_ring(cycle + 3, 64 + 97 * i, 5 + 60 * i, 1'b0);
+      expect_frame(f, StartAny, 0);
+      wait_cycles(i * 30);
+    end
+    f = plan_ring(cycle + 2, 300, 50, 1'b0);
+    expect_frame(f, StartAny, 0);
+    f = plan_ring(cycle + 3, 70, 2, 1'b0);
+    expect_frame(f, StartAny, 0);
+    f = plan_be(cycle + 4, 100);
+    expect_frame(f, StartAny, 0);
+    drain();
+    if (count_ring_clear != clears + 8)
+      $fatal(1, "ring order: %0d clears", count_ring_clear - clears);
+  endtask
+
+  // a ring frame waiting at a closed best-effort gate is put back for a scheduled frame and read
+  // again from its header, and clears its bit only once it is sent
+  task automatic test_ring_put_back();
+    frame_c f;
+    frame_c sched;
+    be_open_from = cycle + 100000;
+    f = plan_ring(cycle + 2, 400, 10, 1'b0);
+    wait_cycles(150);
+    if (ring_cur != f || ring_pass.size() == 0)
+      $fatal(1, "ring frame not read before the put-back");
+    sched = plan_sched(cycle + 3, 100, 1522, 10, 0, 1'b0, 0, 0);
+    expect_frame(sched, StartAny, 0);
+    expect_frame(f, StartAny, 0);
+    wait_cycles(300);
+    if (ring_list.size() == 0) $fatal(1, "put-back ring frame cleared before it was sent");
+    be_open_from = cycle + 10;
+    drain();
+    be_open_from = 0;
+    if (f.ring_header_reads != 2 || f.ref_reads != 2) begin
+      $fatal(1, "put-back ring frame: %0d header and %0d reference reads", f.ring_header_reads,
+             f.ref_reads);
+    end
+  endtask
+
+  // a ring frame that can never fit is dropped and clears its bit with the too_long count
+  task automatic test_ring_too_long();
+    frame_c f;
+    int drops;
+    int clears;
+    drops = count_too_long;
+    clears = count_ring_clear;
+    be_never_fits = 1'b1;
+    f = plan_ring(cycle + 2, 500, 30, 1'b0);
+    f.outputs = 1'b0;
+    drain();
+    be_never_fits = 1'b0;
+    if (count_too_long != drops + 1 || count_ring_clear != clears + 1) begin
+      $fatal(1, "ring too_long: %0d drops, %0d clears", count_too_long - drops,
+             count_ring_clear - clears);
+    end
+    f = plan_ring(cycle + 2, 90, 10, 1'b0);
+    expect_frame(f, StartAny, 0);
+    drain();
+  endtask
+
+  // a minimum frame is read whole while its gate is closed and cleared only after its start
+  task automatic test_ring_gate_wait();
+    frame_c f;
+    be_open_from = cycle + 400;
+    f = plan_ring(cycle + 2, 64, 5, 1'b0);
+    expect_frame(f, StartAny, 0);
+    drain();
+    be_open_from = 0;
+    if (f.last_read < 0 || f.last_read >= f.first_beat) begin
+      $fatal(1, "minimum ring frame not read whole before its start");
+    end
+  endtask
+
+  // references in a pool segment, as its last word, and as the return to the fixed segment
+  task automatic test_ring_pool();
+    frame_c f;
+    int frees;
+    int retires;
+    frees = count_seg_free;
+    retires = count_retire;
+    f = plan_be_words(cycle + 2, 100, 1'b1);
+    expect_frame(f, StartAny, 0);
+    f = plan_ring(cycle + 3, 200, 40, 1'b1);
+    expect_frame(f, StartAny, 0);
+    fill_pool(SegWords - 1);
+    f = plan_ring(cycle + 2, 64, 20, 1'b1);
+    expect_frame(f, StartAny, 0);
+    f = plan_be_words(cycle + 3, 50, 1'b0);
+    expect_frame(f, StartAny, 0);
+    drain();
+    expect_pool(frees + 1, retires + 1, 1'b0, "reference as the last segment word");
+
+    f = plan_be_words(cycle + 2, 100, 1'b1);
+    expect_frame(f, StartAny, 0);
+    fill_pool(SegWords);
+    f = plan_ring(cycle + 2, 150, 30, 1'b0);
+    expect_frame(f, StartAny, 0);
+    drain();
+    expect_pool(frees + 2, retires + 2, 1'b0, "reference at the return point");
+  endtask
+
+  // random unicast and ring frames, ring frames written at ingress pace
+  task automatic test_ring_random(int frames);
+    int underruns;
+    int ring_sent;
+    underruns = count_underrun;
+    ring_sent = 0;
+    for (int i = 0; i < frames; i++) begin
+      frame_c f;
+      int len;
+      len = ($urandom_range(3) == 0) ? 64 : 64 + int'($urandom_range(MaxFrameBytes - 64));
+      while (ring_used() + len / 4 + 2 > int'(ring_words(
+          ring_size
+      )) || vmask(
+          next_base[0] - int'(be_release)
+      ) > 600) begin
+        wait_cycles(20);
+      end
+      if ($urandom_range(2) != 0) begin
+        f = plan_ring(cycle + 2, len, 1 + len / 2 + int'($urandom_range(30)), 1'b0);
+        ring_sent++;
+      end else begin
+        f = plan_be(cycle + 2, len);
+      end
+      expect_frame(f, StartAny, 0);
+      mac_fast = ($urandom_range(3) == 0);
+      wait_cycles(int'($urandom_range(len / 2)));
+    end
+    drain();
+    mac_fast = 1'b0;
+    if (count_underrun != underruns) begin
+      $fatal(1, "random ring traffic: %0d underruns", count_underrun - underruns);
+    end
+    $display("random ring traffic, %0d ring banks: %0d of %0d frames through the ring", ring_r(),
+             ring_sent, frames);
+  endtask
+
+  // ring frames only, each written at line rate from its reservation on and the next one
+  // reserved after an interframe gap, to a line-rate mac
+  task automatic test_ring_stream(int frames);
+    int underruns;
+    int start;
+    int s;
+    int beats;
+    int last_done;
+    int backlog;
+    int wire_cycles;
+    frame_c f;
+    underruns = count_underrun;
+    start = cycle + 2;
+    s = start;
+    f = null;
+    beats = 0;
+    wire_cycles = 0;
+    backlog = 0;
+    for (int i = 0; i < frames; i++) begin
+      int len;
+      int words;
+      len   = (i % 4 == 0) ? 64 : 64 + int'($urandom_range(MaxFrameBytes - 64));
+      words = (len + 3) / 4;
+      while (cycle + 2 < s || ring_used() + words + 1 > int'(ring_words(
+          ring_size
+      ))) begin
+        wait_cycles(1);
+      end
+      f = plan_ring(cycle + 2, len, (words * 256 + 124) / 125, 1'b0);
+      expect_frame(f, StartAny, 0);
+      beats += words;
+      wire_cycles += (len + 20) * 512 / 1000;
+      last_done = f.ring_done;
+      s = f.ring_done + 10;
+      if (vmask(next_base[0] - int'(be_release)) > backlog) begin
+        backlog = vmask(next_base[0] - int'(be_release));
+      end
+    end
+    drain();
+    if (count_underrun != underruns) begin
+      $fatal(1, "ring stream: %0d underruns", count_underrun - underruns);
+    end
+    $display("ring stream, %0d ring banks: %0d frames, %0d beats, %0d wire cycles, %0d cycles",
+             ring_r(), frames, beats, wire_cycles, last_handshake - start);
+    $display(
+        "ring stream, %0d ring banks: last frame starts %0d cycles after it is written, %0d words queued at most",
+        ring_r(), f.first_valid - last_done, backlog);
+  endtask
+
   initial begin
     watch_bank = -1;
     watch2_bank = -1;
@@ -1445,9 +1868,12 @@ module tb_mtm_egress;
     be_detour = '0;
     link = '0;
     be_idle_return = 1'b0;
+    ring_size = RingOff;
+    ring_frontier = '0;
     repeat (5) @(posedge clk_i);
     #2;
     rst_ni = 1'b1;
+    reset_cycle = cycle;
     wait_cycles(5);
 
     test_best_effort();
@@ -1472,6 +1898,21 @@ module tb_mtm_egress;
     test_held_segment();
     test_idle_return();
     test_pool_random();
+
+    for (int r = 0; r < 2; r++) begin
+      set_ring((r == 0) ? RingFull : RingHalf);
+      test_ring_order();
+      test_ring_put_back();
+      test_ring_too_long();
+      test_ring_gate_wait();
+      test_ring_pool();
+      test_ring_random(120);
+      test_ring_stream(150);
+    end
+    if (count_ring_clear != count_ring_frames || ring_list.size() != 0) begin
+      $fatal(1, "%0d ring frames, %0d cleared", count_ring_frames, count_ring_clear);
+    end
+    $display("ring: %0d frames, %0d ring reads", count_ring_frames, count_ring_reads);
 
     if (count_underrun != model_underrun) begin
       $fatal(1, "underrun counted %0d, port-terms model %0d", count_underrun, model_underrun);
