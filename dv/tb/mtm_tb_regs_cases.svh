@@ -418,7 +418,7 @@
   // early and 0 from the cycle it meets the increment on. Only the shape of the sweep is checked,
   // because the cycle in which frame_out counts is not visible at the ports.
   task automatic clear_sweep(int dest, int src);
-    int unsigned addr = egr_addr(dest, MapEgrCounters - 1);
+    int unsigned addr = egr_addr(dest, CntFrameOut);
     int result[int];
     int gap;
     int distance;

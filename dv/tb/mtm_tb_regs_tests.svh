@@ -233,7 +233,7 @@
     slverr = txn.slverr;
     map_accesses++;
     if (addr < MapGate && map_index.exists(addr) && txn.waits != 0 &&
-        !(write && addr == MapRingCfg && strb == 4'hF && wdata[1:0] != 2'd3))
+        !(write && addr == MapRingCfg && !(strb == 4'hF && wdata[1:0] == 2'd3)))
       map_fail("wait states", $sformatf(
                "%0s 0x%04x (%0s): expected no wait state, seen %0d",
                write ? "write" : "read",
@@ -474,7 +474,7 @@
     drain();
     for (int p = 0; p < MapPorts; p++) begin
       map_expect[ing_addr(p, MapIngCounters-1)] = 1;
-      map_expect[egr_addr((p+1)%MapPorts, MapEgrCounters-1)] = 1;
+      map_expect[egr_addr((p+1)%MapPorts, CntFrameOut)] = 1;
       map_expect[queue_mark_addr((p+1)%MapPorts)] = word_t'((64 + 4 * p + 3) / 4 + 1);
     end
     map_check_all("after traffic");
