@@ -17,23 +17,29 @@ module mtm_bankarray
   // ingress writers first, then the reference writers of the best-effort queues
   localparam int unsigned Writers = 2 * NumPorts;
 
-  bank_cmd_t [ Writers-1:0]               write_cmd;
-  word_t     [ Writers-1:0]               write_word;
+  bank_cmd_t [Writers-1:0] write_cmd;
+  word_t     [Writers-1:0] write_word;
 
   assign write_cmd  = {ref_wr_cmd_i, wr_cmd_i};
   assign write_word = {ref_wr_data_i, wr_data_i};
 
   // command decode
-  logic      [NumBanks-1:0][ Writers-1:0] wr_hit;
-  logic      [NumBanks-1:0][NumPorts-1:0] rd_hit;
+  logic [NumBanks-1:0][ Writers-1:0] wr_hit;
+  logic [NumBanks-1:0][NumPorts-1:0] rd_hit;
+
+  // reads and writes decoded apart, because the write grants depend on the read decode
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        rd_hit[b][p] = rd_cmd_i[p].en && (rd_cmd_i[p].bank == bank_t'(b));
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned w = 0; w < Writers; w++) begin
         wr_hit[b][w] = write_cmd[w].en && (write_cmd[w].bank == bank_t'(b));
-      end
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        rd_hit[b][p] = rd_cmd_i[p].en && (rd_cmd_i[p].bank == bank_t'(b));
       end
     end
   end

@@ -57,112 +57,112 @@ module mtm_reserve
   localparam int unsigned Writers = 2 * NumPorts;
 
   // context state, indexed by ctx_of()
-  logic      [NumContexts-1:0]                  active_d;
-  logic      [NumContexts-1:0]                  active_q;
-  logic      [NumContexts-1:0]                  done_d;
-  logic      [NumContexts-1:0]                  done_q;
-  port_t     [NumContexts-1:0]                  dest_d;
-  port_t     [NumContexts-1:0]                  dest_q;
-  vpos_t     [NumContexts-1:0]                  base_d;
-  vpos_t     [NumContexts-1:0]                  base_q;
-  vpos_t     [NumContexts-1:0]                  next_d;
-  vpos_t     [NumContexts-1:0]                  next_q;
-  vpos_t     [NumContexts-1:0]                  end_d;
-  vpos_t     [NumContexts-1:0]                  end_q;
+  logic        [NumContexts-1:0]              active_d;
+  logic        [NumContexts-1:0]              active_q;
+  logic        [NumContexts-1:0]              done_d;
+  logic        [NumContexts-1:0]              done_q;
+  port_t       [NumContexts-1:0]              dest_d;
+  port_t       [NumContexts-1:0]              dest_q;
+  vpos_t       [NumContexts-1:0]              base_d;
+  vpos_t       [NumContexts-1:0]              base_q;
+  vpos_t       [NumContexts-1:0]              next_d;
+  vpos_t       [NumContexts-1:0]              next_q;
+  vpos_t       [NumContexts-1:0]              end_d;
+  vpos_t       [NumContexts-1:0]              end_q;
 
   // scheduled contexts only, indexed by ingress port
-  header_t   [   NumPorts-1:0]                  final_hdr_d;
-  header_t   [   NumPorts-1:0]                  final_hdr_q;
-  age_t      [   NumPorts-1:0]                  age_d;
-  age_t      [   NumPorts-1:0]                  age_q;
+  header_t     [   NumPorts-1:0]              final_hdr_d;
+  header_t     [   NumPorts-1:0]              final_hdr_q;
+  age_t        [   NumPorts-1:0]              age_d;
+  age_t        [   NumPorts-1:0]              age_q;
 
   // best-effort contexts only, indexed by ingress port
-  run_t      [   NumPorts-1:0]                  first_run_d;
-  run_t      [   NumPorts-1:0]                  first_run_q;
-  rsv_t      [   NumPorts-1:0]                  split_d;
-  rsv_t      [   NumPorts-1:0]                  split_q;
-  run_t      [   NumPorts-1:0]                  second_run_d;
-  run_t      [   NumPorts-1:0]                  second_run_q;
-  bank_cmd_t [   NumPorts-1:0]                  be_word_d;
-  bank_cmd_t [   NumPorts-1:0]                  be_word_q;
-  bank_cmd_t [   NumPorts-1:0]                  be_following;
-  logic      [   NumPorts-1:0]                  ring_d;
-  logic      [   NumPorts-1:0]                  ring_q;
+  run_t        [   NumPorts-1:0]              first_run_d;
+  run_t        [   NumPorts-1:0]              first_run_q;
+  rsv_t        [   NumPorts-1:0]              split_d;
+  rsv_t        [   NumPorts-1:0]              split_q;
+  run_t        [   NumPorts-1:0]              second_run_d;
+  run_t        [   NumPorts-1:0]              second_run_q;
+  bank_cmd_t   [   NumPorts-1:0]              be_word_d;
+  bank_cmd_t   [   NumPorts-1:0]              be_word_q;
+  bank_cmd_t   [   NumPorts-1:0]              be_following;
+  logic        [   NumPorts-1:0]              ring_d;
+  logic        [   NumPorts-1:0]              ring_q;
 
   // pending reference of each best-effort queue
-  portmap_t                                     ref_pending_d;
-  portmap_t                                     ref_pending_q;
-  vpos_t     [   NumPorts-1:0]                  ref_vpos_d;
-  vpos_t     [   NumPorts-1:0]                  ref_vpos_q;
-  bank_cmd_t [   NumPorts-1:0]                  ref_cmd_d;
-  bank_cmd_t [   NumPorts-1:0]                  ref_cmd_q;
-  word_t     [   NumPorts-1:0]                  ref_data_d;
-  word_t     [   NumPorts-1:0]                  ref_data_q;
+  portmap_t                                   ref_pending_d;
+  portmap_t                                   ref_pending_q;
+  vpos_t       [   NumPorts-1:0]              ref_vpos_d;
+  vpos_t       [   NumPorts-1:0]              ref_vpos_q;
+  bank_cmd_t   [   NumPorts-1:0]              ref_cmd_d;
+  bank_cmd_t   [   NumPorts-1:0]              ref_cmd_q;
+  word_t       [   NumPorts-1:0]              ref_data_d;
+  word_t       [   NumPorts-1:0]              ref_data_q;
 
-  vpos_t     [  NumQueues-1:0]                  rsv_ptr_d;
-  vpos_t     [  NumQueues-1:0]                  rsv_ptr_q;
+  vpos_t       [  NumQueues-1:0]              rsv_ptr_d;
+  vpos_t       [  NumQueues-1:0]              rsv_ptr_q;
 
-  logic      [    NumAged-1:0][    NumAged-1:0] older;
-  logic      [    NumAged-1:0]                  aged_new;
-  logic      [NumContexts-1:0]                  created;
-  port_t     [NumContexts-1:0]                  created_dest;
-  vpos_t     [NumContexts-1:0]                  created_base;
-  vpos_t     [NumContexts-1:0]                  created_end;
+  logic        [    NumAged-1:0][NumAged-1:0] older;
+  logic        [    NumAged-1:0]              aged_new;
+  logic        [NumContexts-1:0]              created;
+  port_t       [NumContexts-1:0]              created_dest;
+  vpos_t       [NumContexts-1:0]              created_base;
+  vpos_t       [NumContexts-1:0]              created_end;
 
   // scheduled reservation
-  logic      [   NumPorts-1:0]                  sched_free;
-  vpos_t     [   NumPorts-1:0]                  sched_rsv_ptr;
-  vpos_t     [   NumPorts-1:0]                  sched_release;
-  logic      [   NumPorts-1:0]                  sched_accept;
-  vpos_t     [   NumPorts-1:0]                  sched_base;
-  vpos_t     [   NumPorts-1:0]                  sched_end;
-  vpos_t     [   NumPorts-1:0]                  sched_rsv_ptr_next;
+  logic        [   NumPorts-1:0]              sched_free;
+  vpos_t       [   NumPorts-1:0]              sched_rsv_ptr;
+  vpos_t       [   NumPorts-1:0]              sched_release;
+  logic        [   NumPorts-1:0]              sched_accept;
+  vpos_t       [   NumPorts-1:0]              sched_base;
+  vpos_t       [   NumPorts-1:0]              sched_end;
+  vpos_t       [   NumPorts-1:0]              sched_rsv_ptr_next;
 
   // best-effort reservation
-  vpos_t     [   NumPorts-1:0]                  be_rsv_ptr;
-  vpos_t     [   NumPorts-1:0]                  be_release;
-  logic                                         be_commit;
-  port_t                                        be_commit_port;
-  port_t                                        be_commit_dest;
-  vpos_t                                        be_commit_base;
-  vpos_t                                        be_commit_end;
-  run_t                                         be_commit_first;
-  rsv_t                                         be_commit_split;
-  run_t                                         be_commit_second;
-  logic                                         be_commit_ring;
-  portmap_t                                     ref_commit;
-  bank_cmd_t [   NumPorts-1:0]                  ref_place;
-  word_t                                        ref_word_new;
-  logic      [   NumPorts-1:0]                  be_writer;
+  vpos_t       [   NumPorts-1:0]              be_rsv_ptr;
+  vpos_t       [   NumPorts-1:0]              be_release;
+  logic                                       be_commit;
+  port_t                                      be_commit_port;
+  port_t                                      be_commit_dest;
+  vpos_t                                      be_commit_base;
+  vpos_t                                      be_commit_end;
+  run_t                                       be_commit_first;
+  rsv_t                                       be_commit_split;
+  run_t                                       be_commit_second;
+  logic                                       be_commit_ring;
+  portmap_t                                   ref_commit;
+  bank_cmd_t   [   NumPorts-1:0]              ref_place;
+  word_t                                      ref_word_new;
+  logic        [   NumPorts-1:0]              be_writer;
 
   // writes
-  ctx_t      [   NumPorts-1:0]                  wr_ctx;
-  queue_t    [   NumPorts-1:0]                  wr_queue;
-  vpos_t     [   NumPorts-1:0]                  wr_vpos;
-  bank_cmd_t [   NumPorts-1:0]                  wr_place;
-  logic      [   NumPorts-1:0]                  wr_live;
-  logic      [   NumPorts-1:0]                  wr_ring;
-  logic      [    Writers-1:0]                  writer_live;
-  bank_t     [    Writers-1:0]                  writer_bank;
-  int unsigned                                  writer_entry    [Writers];
-  logic      [    Writers-1:0][    Writers-1:0] writer_older;
-  logic      [    Writers-1:0]                  writer_grant;
-  logic      [   NumPorts-1:0]                  wr_grant;
-  portmap_t                                     ref_grant;
-  logic      [NumContexts-1:0]                  ctx_grant;
+  ctx_t        [   NumPorts-1:0]              wr_ctx;
+  queue_t      [   NumPorts-1:0]              wr_queue;
+  vpos_t       [   NumPorts-1:0]              wr_vpos;
+  bank_cmd_t   [   NumPorts-1:0]              wr_place;
+  logic        [   NumPorts-1:0]              wr_live;
+  logic        [   NumPorts-1:0]              wr_ring;
+  logic        [    Writers-1:0]              writer_live;
+  bank_t       [    Writers-1:0]              writer_bank;
+  int unsigned                                writer_entry       [Writers];
+  logic        [    Writers-1:0][Writers-1:0] writer_older;
+  logic        [    Writers-1:0]              writer_grant;
+  logic        [   NumPorts-1:0]              wr_grant;
+  portmap_t                                   ref_grant;
+  logic        [NumContexts-1:0]              ctx_grant;
 
   // frontier and head writer
-  logic      [    NumAged-1:0]                  entry_valid;
-  queue_t    [    NumAged-1:0]                  entry_queue;
-  vpos_t     [    NumAged-1:0]                  entry_next;
-  vpos_t     [    NumAged-1:0]                  entry_base;
-  logic      [    NumAged-1:0]                  oldest;
-  logic      [  NumQueues-1:0]                  has_writer;
-  vpos_t     [  NumQueues-1:0]                  writer_next;
-  vpos_t     [  NumQueues-1:0]                  writer_base;
-  logic      [   NumPorts-1:0]                  ring_oldest;
-  logic                                         ring_writer;
-  vpos_t                                        ring_writer_base;
+  logic        [    NumAged-1:0]              entry_valid;
+  queue_t      [    NumAged-1:0]              entry_queue;
+  vpos_t       [    NumAged-1:0]              entry_next;
+  vpos_t       [    NumAged-1:0]              entry_base;
+  logic        [    NumAged-1:0]              oldest;
+  logic        [  NumQueues-1:0]              has_writer;
+  vpos_t       [  NumQueues-1:0]              writer_next;
+  vpos_t       [  NumQueues-1:0]              writer_base;
+  logic        [   NumPorts-1:0]              ring_oldest;
+  logic                                       ring_writer;
+  vpos_t                                      ring_writer_base;
 
   function automatic class_e class_of(int unsigned ctx);
     return (ctx >= NumPorts) ? ClassScheduled : ClassBestEffort;
@@ -552,8 +552,13 @@ module mtm_reserve
     for (int unsigned p = 0; p < NumPorts; p++) begin
       ring_oldest[p] = active_q[ctx_of(ClassBestEffort, port_t'(p))] && ring_q[p];
       for (int unsigned o = 0; o < NumPorts; o++) begin
-        if (o != p && active_q[ctx_of(ClassBestEffort, port_t'(o))] && ring_q[o] &&
-            older[int'(ctx_of(ClassBestEffort, port_t'(o)))][int'(ctx_of(ClassBestEffort, port_t'(p)))]) begin
+        if (o != p && active_q[ctx_of(
+                ClassBestEffort, port_t'(o)
+            )] && ring_q[o] && older[int'(ctx_of(
+                ClassBestEffort, port_t'(o)
+            ))][int'(ctx_of(
+                ClassBestEffort, port_t'(p)
+            ))]) begin
           ring_oldest[p] = 1'b0;
         end
       end
@@ -570,8 +575,11 @@ module mtm_reserve
     head_status_o = '0;
     for (int unsigned d = 0; d < NumPorts; d++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (oldest[int'(ctx_of(ClassScheduled, port_t'(p)))] &&
-            dest_q[ctx_of(ClassScheduled, port_t'(p))] == port_t'(d)) begin
+        if (oldest[int'(ctx_of(
+                ClassScheduled, port_t'(p)
+            ))] && dest_q[ctx_of(
+                ClassScheduled, port_t'(p)
+            )] == port_t'(d)) begin
           head_status_o[d].valid = 1'b1;
           head_status_o[d].base |= base_q[ctx_of(ClassScheduled, port_t'(p))];
           head_status_o[d].done |= done_q[ctx_of(ClassScheduled, port_t'(p))];
@@ -609,11 +617,12 @@ module mtm_reserve
                 vpos_t'(wr_vpos[p] - release_i[wr_queue[p]]) <
                 vpos_t'(rsv_ptr_q[wr_queue[p]] - release_i[wr_queue[p]]))
     `MTM_ASSERT(RingWriteInRing,
-                wr_gnt_o[p] && wr_ring[p] |->
-                int'(wr_cmd_o[p].bank) >= NumBanks - int'(ring_banks(ring_size_i)))
-    `MTM_ASSERT(RingWriteBeforeRsvPtr,
-                wr_gnt_o[p] && wr_ring[p] |->
-                ring_vpos_t'(ring_rsv_i - ring_vpos_t'(wr_vpos[p])) != '0)
+                wr_gnt_o[p] && wr_ring[p] |-> int'(wr_cmd_o[p].bank) >= NumBanks - int'(ring_banks(
+                    ring_size_i
+                )))
+    `MTM_ASSERT(
+        RingWriteBeforeRsvPtr,
+        wr_gnt_o[p] && wr_ring[p] |-> ring_vpos_t'(ring_rsv_i - ring_vpos_t'(wr_vpos[p])) != '0)
     `MTM_ASSERT(OnePendingReference, ref_commit[p] |-> !ref_pending_q[p])
     `MTM_ASSERT(ReferenceFromReleaseOn,
                 ref_pending_q[p] |->
@@ -624,8 +633,8 @@ module mtm_reserve
     `MTM_ASSERT(ReferenceWordKnown, ref_pending_q[p] |-> !$isunknown({ref_cmd_q[p], ref_data_q[p]}))
   end
 
-  `MTM_ASSERT(RingSizeSteadyWhileWriting,
-              (ring_q & active_q[NumPorts-1:0]) != '0 |=> $stable(ring_size_i))
+  `MTM_ASSERT(RingSizeSteadyWhileWriting, (ring_q & active_q[NumPorts-1:0]) != '0 |=> $stable
+                                          (ring_size_i))
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_check_queue
     if (q < NumPorts) begin : gen_best_effort
@@ -682,8 +691,9 @@ module mtm_reserve
                     dest_q[p], first_run_q[p], split_q[p], second_run_q[p], base_q[p], wr_vpos[p]
                 ))
     `MTM_ASSERT(RingWordPlaced,
-                wr_live[p] && wr_ring[p] |->
-                be_word_q[p] == ring_place(ring_size_i, ring_vpos_t'(wr_vpos[p])))
+                wr_live[p] && wr_ring[p] |-> be_word_q[p] == ring_place(
+                    ring_size_i, ring_vpos_t'(wr_vpos[p])
+                ))
   end
 `endif
 

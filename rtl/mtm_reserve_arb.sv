@@ -5,13 +5,13 @@ module mtm_reserve_arb
 #(
     parameter int unsigned Writers = NumPorts
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic  [Writers-1:0]              live_i,
-    input  bank_t [Writers-1:0]              bank_i,
-    input  logic  [Writers-1:0][Writers-1:0] older_i,
-    input  logic  [NumBanks-1:0]             rd_busy_i,
-    output logic  [Writers-1:0]              grant_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic  [ Writers-1:0]              live_i,
+    input  bank_t [ Writers-1:0]              bank_i,
+    input  logic  [ Writers-1:0][Writers-1:0] older_i,
+    input  logic  [NumBanks-1:0]              rd_busy_i,
+    output logic  [ Writers-1:0]              grant_o
 );
 
   logic [Writers-1:0][Writers-1:0] same_bank;

@@ -263,9 +263,13 @@ module mtm_reserve_be
         ref_next[q].offset = '0;
         ref_next[q].fix_count = place_q[q].fix_count + fix_count_t'(1);
       end
-      ref_place[q] = run_place(queue_of(ClassBestEffort, port_t'(q)), run,
-                               run.pool ? vpos_t'(place_q[q].offset) :
-                                          vpos_t'(place_q[q].fix_count));
+      ref_place[q] = run_place(
+        queue_of(
+          ClassBestEffort, port_t'(q)
+        ),
+        run,
+        run.pool ? vpos_t'(place_q[q].offset) : vpos_t'(place_q[q].fix_count)
+      );
       ref_ok[q] = egress_en_i[q] && int'(used[q]) < RefLimit && ref_fits[q];
     end
   end

@@ -20,15 +20,15 @@ module tb_mtm_bankarray;
   word_t     [NumPorts-1:0] rd_data;
 
   mtm_bankarray dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .wr_cmd_i (wr_cmd),
-      .wr_data_i(wr_data),
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .wr_cmd_i     (wr_cmd),
+      .wr_data_i    (wr_data),
       .ref_wr_cmd_i (ref_wr_cmd),
       .ref_wr_data_i(ref_wr_data),
-      .rd_cmd_i (rd_cmd),
-      .rd_busy_o(rd_busy),
-      .rd_data_o(rd_data)
+      .rd_cmd_i     (rd_cmd),
+      .rd_busy_o    (rd_busy),
+      .rd_data_o    (rd_data)
   );
 
   initial clk = 1'b0;
@@ -153,8 +153,9 @@ module tb_mtm_bankarray;
       $fatal(1, "too little traffic: %0d reads, %0d reads after writes, %0d reference writes",
              reads_checked, read_after_write, reference_writes);
     end
-    $display("%0d writes (%0d by reference writers), %0d reads, %0d reads after a write to the bank",
-             writes_done, reference_writes, reads_checked, read_after_write);
+    $display(
+        "%0d writes (%0d by reference writers), %0d reads, %0d reads after a write to the bank",
+        writes_done, reference_writes, reads_checked, read_after_write);
     $display("PASS");
     $finish;
   end

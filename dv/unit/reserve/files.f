@@ -4,5 +4,6 @@ rtl/mtm_reserve_sched.sv
 rtl/mtm_reserve_be.sv
 rtl/mtm_reserve_arb.sv
 rtl/mtm_reserve.sv
+rtl/mtm_sram_2p.sv
 rtl/mtm_pool.sv
 dv/unit/reserve/tb_mtm_reserve.sv

@@ -134,18 +134,18 @@ module tb_mtm_reserve;
   );
 
   mtm_pool u_pool (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .free_valid_o(pool_free_valid),
-      .free_seg_o  (pool_free_seg),
-      .grant_i     (pool_grant),
-      .grant_port_i(pool_grant_port),
-      .link_set_i  (pool_link_set),
-      .link_seg_i  (pool_link_seg),
-      .link_i      (pool_link_value),
-      .read_evt_i  (be_read_evt),
-      .idle_free_i (pool_idle_free),
-      .idle_seg_i  (pool_idle_seg),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .free_valid_o    (pool_free_valid),
+      .free_seg_o      (pool_free_seg),
+      .grant_i         (pool_grant),
+      .grant_port_i    (pool_grant_port),
+      .link_set_i      (pool_link_set),
+      .link_seg_i      (pool_link_seg),
+      .link_i          (pool_link_value),
+      .read_evt_i      (be_read_evt),
+      .idle_free_i     (pool_idle_free),
+      .idle_seg_i      (pool_idle_seg),
       .link_o          (pool_link),
       .held_o          (pool_held),
       .status_o        (pool_status),
@@ -223,31 +223,31 @@ module tb_mtm_reserve;
     int ret_count;
   } record_m_t;
 
-  context_m_t                     ctx_m           [NumContexts];
-  int                             ptr_m           [  NumQueues];
-  int                             release_m       [  NumQueues];
+  context_m_t                     ctx_m             [NumContexts];
+  int                             ptr_m             [  NumQueues];
+  int                             release_m         [  NumQueues];
   longint                         serial_m;
   int                             rr_m;
-  be_item_t                       be_pipe_m       [          2];
+  be_item_t                       be_pipe_m         [          2];
   sched_rsv_rsp_t [        N-1:0] sched_rsp_m;
   be_rsv_rsp_t    [        N-1:0] be_rsp_m;
-  bit                             retired_m       [longint];
-  frame_m_t                       egress_m        [  NumQueues] [        $];
-  int                             cell_queue      [   NumBanks] [BankWords];
-  int                             cell_vpos       [   NumBanks] [BankWords];
+  bit                             retired_m         [longint];
+  frame_m_t                       egress_m          [  NumQueues] [        $];
+  int                             cell_queue        [   NumBanks] [BankWords];
+  int                             cell_vpos         [   NumBanks] [BankWords];
 
   // pool model
-  queue_m_t                       queue_m         [          N];
-  record_m_t                      record_m        [          N] [        $];
-  int                             owner_m         [          S];
-  link_t                          link_m          [          S];
-  int                             held_m          [          N];
-  int                             wait_seg_m      [          N];
-  int                             fixed_rel_m     [          N];
+  queue_m_t                       queue_m           [          N];
+  record_m_t                      record_m          [          N] [        $];
+  int                             owner_m           [          S];
+  link_t                          link_m            [          S];
+  int                             held_m            [          N];
+  int                             wait_seg_m        [          N];
+  int                             fixed_rel_m       [          N];
   be_read_evt_t   [        N-1:0] evt_m;
   logic           [        N-1:0] idle_m;
   pool_cfg_t                      cfg_m;
-  place_e                         place_m         [          N];
+  place_e                         place_m           [          N];
 
   // ring model
   ring_size_e                     ring_size_m;
@@ -255,22 +255,22 @@ module tb_mtm_reserve;
   int                             ring_rel_m;
   int                             desc_head_m;
   int                             desc_count_m;
-  portmap_t                       desc_bits_m     [   NumDescs];
-  int                             desc_words_m    [   NumDescs];
-  bit                             desc_written_m  [   NumDescs];
-  bit                             ref_pending_m   [          N];
-  int                             ref_vpos_m      [          N];
-  longint                         ref_serial_m    [          N];
-  int                             ref_bank_m      [          N];
-  int                             ref_row_m       [          N];
-  word_t                          ref_word_m      [          N];
+  portmap_t                       desc_bits_m       [   NumDescs];
+  int                             desc_words_m      [   NumDescs];
+  bit                             desc_written_m    [   NumDescs];
+  bit                             ref_pending_m     [          N];
+  int                             ref_vpos_m        [          N];
+  longint                         ref_serial_m      [          N];
+  int                             ref_bank_m        [          N];
+  int                             ref_row_m         [          N];
+  word_t                          ref_word_m        [          N];
   portmap_t                       egress_en_m;
   portmap_t                       mc_drop_m;
   desc_clear_t    [        N-1:0] clear_m;
   bit                             size_req_m;
   ring_size_e                     size_req_value_m;
   int                             size_result_m;
-  portmap_t                       accepted_m      [          N];
+  portmap_t                       accepted_m        [          N];
 
   // expected outputs of the current cycle
   logic           [        N-1:0] exp_ack;
@@ -279,45 +279,45 @@ module tb_mtm_reserve;
   vpos_t          [NumQueues-1:0] exp_frontier;
   head_status_t   [        N-1:0] exp_head;
   logic           [        N-1:0] exp_idle_return;
-  bit                             live            [          N];
-  int                             live_ctx        [          N];
-  int                             live_vpos       [          N];
-  int                             live_bank       [          N];
-  int                             live_row        [          N];
-  bit                             w_live          [          W];
-  int                             w_bank          [          W];
-  int                             w_row           [          W];
-  int                             w_queue         [          W];
-  longint                         w_serial        [          W];
-  bit                             exp_ref_gnt     [          N];
+  bit                             live              [          N];
+  int                             live_ctx          [          N];
+  int                             live_vpos         [          N];
+  int                             live_bank         [          N];
+  int                             live_row          [          N];
+  bit                             w_live            [          W];
+  int                             w_bank            [          W];
+  int                             w_row             [          W];
+  int                             w_queue           [          W];
+  longint                         w_serial          [          W];
+  bit                             exp_ref_gnt       [          N];
   bank_cmd_t      [        N-1:0] exp_ref_cmd;
   ring_vpos_t                     exp_ring_frontier;
 
   // drivers
-  phase_e                         s_phase         [          N];
-  int                             s_dest          [          N];
-  int                             s_words         [          N];
-  int                             s_ndata         [          N];
-  int                             s_sent          [          N];
-  bit                             s_errored       [          N];
-  bit                             s_hold          [          N];
-  bit                             s_hold_rewrite  [          N];
-  bit                             s_extra         [          N];
-  bit                             s_extra_wait    [          N];
-  phase_e                         b_phase         [          N];
-  portmap_t                       b_dest          [          N];
-  int                             b_words         [          N];
-  int                             b_sent          [          N];
-  bit                             b_hold          [          N];
-  longint                         b_ack_cycle     [          N];
-  rsv_status_e                    b_status        [          N];
+  phase_e                         s_phase           [          N];
+  int                             s_dest            [          N];
+  int                             s_words           [          N];
+  int                             s_ndata           [          N];
+  int                             s_sent            [          N];
+  bit                             s_errored         [          N];
+  bit                             s_hold            [          N];
+  bit                             s_hold_rewrite    [          N];
+  bit                             s_extra           [          N];
+  bit                             s_extra_wait      [          N];
+  phase_e                         b_phase           [          N];
+  portmap_t                       b_dest            [          N];
+  int                             b_words           [          N];
+  int                             b_sent            [          N];
+  bit                             b_hold            [          N];
+  longint                         b_ack_cycle       [          N];
+  rsv_status_e                    b_status          [          N];
   bit                             generate_on;
   bit                             busy_random;
   logic           [ NumBanks-1:0] busy_force;
-  bit                             egress_stall    [  NumQueues];
-  int                             egress_rate     [  NumQueues];
-  int                             egress_credit   [  NumQueues];
-  bit                             idle_block      [          N];
+  bit                             egress_stall      [  NumQueues];
+  int                             egress_rate       [  NumQueues];
+  int                             egress_credit     [  NumQueues];
+  bit                             idle_block        [          N];
 
   // results
   longint                         cycle;
@@ -333,7 +333,7 @@ module tb_mtm_reserve;
   int                             n_back_to_back;
   int                             n_frames;
   int                             n_age_saturated;
-  int                             n_place         [    place_e];
+  int                             n_place           [    place_e];
   int                             n_exact_end;
   int                             n_open_decided;
   int                             n_two_records;
@@ -470,12 +470,12 @@ module tb_mtm_reserve;
       if (ctx_m[c].active && ctx_m[c].queue == queue &&
           (serial < 0 || ctx_m[c].serial < serial)) begin
         serial = ctx_m[c].serial;
-        vpos = ctx_m[c].next;
+        vpos   = ctx_m[c].next;
       end
     end
     if (queue < N && ref_pending_m[queue] && (serial < 0 || ref_serial_m[queue] < serial)) begin
       serial = ref_serial_m[queue];
-      vpos = ref_vpos_m[queue];
+      vpos   = ref_vpos_m[queue];
     end
     return serial >= 0;
   endfunction
@@ -782,10 +782,10 @@ module tb_mtm_reserve;
       fail($sformatf("ring frontier %0d, model %0d", ring_frontier, exp_ring_frontier));
     if (mc_drop !== mc_drop_m) fail($sformatf("mc_drop %b, model %b", mc_drop, mc_drop_m));
     if (rsv_busy !== (be_pipe_m[0].valid || be_pipe_m[1].valid))
-      fail($sformatf("rsv_busy %b with the pipeline %b%b", rsv_busy, be_pipe_m[0].valid,
-                     be_pipe_m[1].valid));
-    if (rsv_hold !== size_req_m) fail($sformatf("rsv_hold %b, size request %b", rsv_hold,
-                                                size_req_m));
+      fail($sformatf(
+           "rsv_busy %b with the pipeline %b%b", rsv_busy, be_pipe_m[0].valid, be_pipe_m[1].valid));
+    if (rsv_hold !== size_req_m)
+      fail($sformatf("rsv_hold %b, size request %b", rsv_hold, size_req_m));
     if (ring_size !== ring_size_m)
       fail($sformatf("ring size %s, model %s", ring_size.name(), ring_size_m.name()));
     if (ring_rsv !== ring_vpos_t'(ring_rsv_m))
@@ -795,7 +795,8 @@ module tb_mtm_reserve;
     if (desc_free !== (desc_count_m < NumDescs))
       fail($sformatf("desc free %b, model count %0d", desc_free, desc_count_m));
     if (desc_next !== desc_t'((desc_head_m + desc_count_m) % NumDescs))
-      fail($sformatf("desc next %0d, model %0d", desc_next, (desc_head_m + desc_count_m) % NumDescs));
+      fail($sformatf("desc next %0d, model %0d", desc_next, (desc_head_m + desc_count_m) % NumDescs
+           ));
     if (wr_gnt !== exp_gnt) fail($sformatf("wr_gnt %b, model %b", wr_gnt, exp_gnt));
     for (int q = 0; q < NumQueues; q++) begin
       if (frontier[q] !== exp_frontier[q])
@@ -1053,7 +1054,7 @@ module tb_mtm_reserve;
         if (queue_m[d].in_pool && queue_m[d].offset < SegWords) begin
           int seg = queue_m[d].seg;
           ref_bank_m[d] = seg_bank(1, seg, d, queue_m[d].offset);
-          ref_row_m[d] = seg_row(queue_m[d].offset);
+          ref_row_m[d]  = seg_row(queue_m[d].offset);
           queue_m[d].offset++;
           if (queue_m[d].offset == SegWords) seg_end = seg;
           n_ref_segment++;
@@ -1079,14 +1080,13 @@ module tb_mtm_reserve;
         ref_serial_m[d] = serial_m;
         ref_word_m[d] = ref_word_of(desc, base);
         egress_m[d].push_back('{serial: serial_m, base: ptr_m[d], words: 1,
-                                fixed_words: fixed_words, seg_end: seg_end, mcref: 1,
-                                desc: desc});
+                              fixed_words: fixed_words, seg_end: seg_end, mcref: 1, desc: desc
+                              });
         serial_m++;
         ptr_m[d] = wrap(ptr_m[d] + 1);
       end
     end
-    if (ref_return !== returns)
-      fail($sformatf("ref_return %b, model %b", ref_return, returns));
+    if (ref_return !== returns) fail($sformatf("ref_return %b, model %b", ref_return, returns));
     for (int d = 0; d < N; d++) begin
       if (returns[d] && ref_return_seg[d] !== return_seg[d])
         fail($sformatf("ref_return_seg[%0d] %0d, model %0d", d, ref_return_seg[d], return_seg[d]));
@@ -1101,12 +1101,14 @@ module tb_mtm_reserve;
     if (old_queue == RingQ) begin
       unread = ring_distance(ring_rel_m, old_vpos) < ring_distance(ring_rel_m, ring_rsv_m);
     end else if (old_queue >= 0) begin
-      unread = distance(release_m[old_queue], old_vpos) < distance(
-          release_m[old_queue], ptr_m[old_queue]);
+      unread = distance(release_m[old_queue], old_vpos) <
+          distance(release_m[old_queue], ptr_m[old_queue]);
     end
     if (unread && !(old_queue == q && old_vpos == v))
-      fail($sformatf("vpos %0d of queue %0d overwrites unread vpos %0d of queue %0d", v, q,
-                     old_vpos, old_queue));
+      fail(
+          $sformatf(
+          "vpos %0d of queue %0d overwrites unread vpos %0d of queue %0d", v, q, old_vpos, old_queue
+          ));
     cell_queue[b][r] = q;
     cell_vpos[b][r]  = v;
   endfunction
@@ -1148,8 +1150,8 @@ module tb_mtm_reserve;
         end
       end
       if (!(ring_size_rsp.done && ring_size_rsp.error == !ok))
-        fail($sformatf("ring size response %b%b, model ok %b", ring_size_rsp.done,
-                       ring_size_rsp.error, ok));
+        fail($sformatf(
+             "ring size response %b%b, model ok %b", ring_size_rsp.done, ring_size_rsp.error, ok));
       size_result_m = ok ? 1 : 2;
       if (ok) begin
         ring_size_m = size_req_value_m;
@@ -1312,7 +1314,7 @@ module tb_mtm_reserve;
 
     // ring release of the oldest free descriptor, then the bit clears of this cycle
     if (ring_free_now) begin
-      ring_rel_m = ring_wrap(ring_rel_m + desc_words_m[desc_head_m]);
+      ring_rel_m  = ring_wrap(ring_rel_m + desc_words_m[desc_head_m]);
       desc_head_m = (desc_head_m + 1) % NumDescs;
       desc_count_m--;
     end
@@ -1351,7 +1353,7 @@ module tb_mtm_reserve;
     end
 
     // egress: whole frames whose writer has retired, and the segment events that follow
-    evt_m = '0;
+    evt_m   = '0;
     clear_m = '0;
     for (int q = 0; q < NumQueues; q++) begin
       bit may_release = egress_credit[q] > 0 || (!egress_stall[q] && $urandom_range(
@@ -1445,7 +1447,7 @@ module tb_mtm_reserve;
         if (obs_be_rsp[p].valid) begin
           expect_that(cycle - b_ack_cycle[p] == longint'(BeLatency),
                       "best-effort response latency");
-          b_status[p] = obs_be_rsp[p].status;
+          b_status[p]   = obs_be_rsp[p].status;
           accepted_m[p] = obs_be_rsp[p].accepted;
           if (obs_be_rsp[p].status == RsvOk) b_phase[p] = be_granted ? Data : Header;
           else b_phase[p] = Idle;
@@ -2135,8 +2137,8 @@ module tb_mtm_reserve;
       step();
       guard = wait_guard(guard);
     end
-    expect_that(size_result_m == (expect_ok ? 1 : 2), $sformatf("%s: size result %0d", what,
-                                                                size_result_m));
+    expect_that(size_result_m == (expect_ok ? 1 : 2), $sformatf(
+                "%s: size result %0d", what, size_result_m));
   endtask
 
   task automatic mc_expect(int p, portmap_t dest, int words, rsv_status_e status,
@@ -2320,8 +2322,9 @@ module tb_mtm_reserve;
     end
     mc_expect(6, dests(slow, other), 382, RsvRingDrop, '0, "room, no room");
     expect_that(n_ring_full > 0, "room, counted");
-    if (ring_room_m() >= 2) mc_expect(6, dests(slow, other), 2, RsvOk, dests(slow, other),
-                                      "room, small frame still fits");
+    if (ring_room_m() >= 2)
+      mc_expect(6, dests(slow, other), 2, RsvOk, dests(slow, other),
+                "room, small frame still fits");
     drain(slow);
     drain(other);
     wait_ring_empty();
@@ -2457,8 +2460,8 @@ module tb_mtm_reserve;
         egress_rate[q] = $urandom_range(3) == 0 ? 0 : 40;
       end
       egress_en_m = '1;
-      if ($urandom_range(3) == 0) egress_en_m[$urandom_range(N - 1)] = 1'b0;
-      if (k % 10 == 9) quiet_size_change(ring_sizes[(k / 10) % 3]);
+      if ($urandom_range(3) == 0) egress_en_m[$urandom_range(N-1)] = 1'b0;
+      if (k % 10 == 9) quiet_size_change(ring_sizes[(k/10)%3]);
       steps(1000);
     end
     generate_on = 0;
@@ -2507,8 +2510,9 @@ module tb_mtm_reserve;
              n_ring_writes, n_ring_collision, n_desc_full, n_ring_full, n_size_ok, n_size_error);
     expect_that(n_mc_ok > 200 && n_retry > 20 && n_mc_dest_dropped > 10 && n_dest_drop > 0,
                 "coverage, multicast");
-    expect_that(n_ref_segment > 10 && n_ref_return > 0 && n_ref_collision > 10 &&
-                    n_ref_blocked > 10, "coverage, references");
+    expect_that(
+        n_ref_segment > 10 && n_ref_return > 0 && n_ref_collision > 10 && n_ref_blocked > 10,
+        "coverage, references");
     expect_that(n_ring_collision > 10 && n_desc_full > 0 && n_ring_full > 0 && n_size_error > 0,
                 "coverage, ring");
     $display("PASS");
