@@ -50,6 +50,7 @@ module mtm_egress
   localparam int unsigned ReopenLatency = 8;
   localparam int unsigned OpenAgeW = $clog2(ReopenLatency);
   localparam logic [OpenAgeW-1:0] OpenDecide = OpenAgeW'(ReopenLatency - 1);
+  localparam age_t DecideAge = age_t'(CtStartAge - 1);
 
   // output side state
   gate_query_t query_q, query_d;

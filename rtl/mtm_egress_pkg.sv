@@ -2,7 +2,6 @@ package mtm_egress_pkg;
   import mtm_pkg::*;
 
   localparam age_t AgeMax = '1;
-  localparam age_t DecideAge = age_t'(CtStartAge - 1);
 
   // frame descriptor, from header parse to the last beat
   typedef struct packed {
