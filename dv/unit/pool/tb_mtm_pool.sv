@@ -115,6 +115,7 @@ module tb_mtm_pool;
   int n_ring_full;
   int n_desc_full;
   int n_claim_grant;
+  int n_last_bit;
 
   function automatic int banks_of(ring_size_e size);
     case (size)
@@ -226,6 +227,13 @@ module tb_mtm_pool;
     bit size_ok;
     bit free_now;
     bit ack;
+
+    // a new size request now and then, held until its response
+    if (!size_req.valid && $urandom_range(999) < size_pct) begin
+      size_req.valid = 1'b1;
+      size_req.size  = ring_size_e'($urandom_range(2));
+    end
+    #1;
 
     check_outputs(lowest);
 
@@ -339,6 +347,7 @@ module tb_mtm_pool;
     // model update, in the order of the specification: the oldest frame is freed from the
     // bitmaps before this cycle's clears and allocation
     free_now = live_m > 0 && desc_bits_m[oldest_m] == '0;
+    if (live_m > 0 && desc_bits_m[oldest_m] == portmap_t'(1 << (N - 1))) n_last_bit++;
     if (free_now) begin
       release_m = (release_m + desc_words_m[oldest_m]) % VposRange;
       oldest_m = (oldest_m + 1) % D;
@@ -406,12 +415,6 @@ module tb_mtm_pool;
 
     check_m = take_m;
     take_m  = ack;
-
-    // a new size request now and then, held until its response
-    if (!size_req.valid && $urandom_range(999) < size_pct) begin
-      size_req.valid = 1'b1;
-      size_req.size  = ring_size_e'($urandom_range(2));
-    end
   endtask
 
   task automatic phase_cycles(int count, int grant_pct, int release_pct, int ack, int alloc,
@@ -481,12 +484,14 @@ module tb_mtm_pool;
              n_clear, n_ref_return);
     $display("size writes %0d taken (%0d changes) %0d refused, ring full %0d, descriptors full %0d",
              n_size_ok, n_size_change, n_size_refused, n_ring_full, n_desc_full);
-    $display("grants of segments a full ring claims %0d", n_claim_grant);
+    $display("grants of segments a full ring claims %0d, oldest frame held by port %0d alone %0d",
+             n_claim_grant, N - 1, n_last_bit);
     if (!(n_grant > 10000 && n_link_next > 1000 && n_link_return > 1000 && n_idle_free > 1000 &&
           n_multi_release > 1000 && n_full > 1000))
       fail("coverage");
     if (!(n_alloc > 10000 && n_free > 10000 && n_ref_return > 1000 && n_size_change > 20 &&
-          n_size_refused > 20 && n_ring_full > 100 && n_desc_full > 100 && n_claim_grant > 10))
+          n_size_refused > 20 && n_ring_full > 100 && n_desc_full > 100 && n_claim_grant > 10 &&
+          n_last_bit > 100))
       fail("ring coverage");
     $display("PASS");
     $finish;
