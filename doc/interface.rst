@@ -718,7 +718,9 @@ cycle.
 
 The egress decides to start a ring frame only in a cycle in which it is
 aligned to the frame and has read at least 4 of its data words (all of them
-for a frame of fewer than 4). Its ring buffer holds at least 16 words, which
+for a frame of fewer than 4). It may also decide the start while it is not
+aligned, once it has read at least 12 data words of the frame, which cover the
+words that the MAC takes while the egress waits a whole rotation for its bank. Its ring buffer holds at least 16 words, which
 covers the 7.8 words that the MAC takes while the egress waits for a declined
 bank to come round (ceil(N x 125 / 256) words), the three cycles of read
 latency and the four words of lead. A ring frame read under this rule at
