@@ -685,8 +685,8 @@ package mtm_tb_pkg;
     int words;
     longint last_cycle;
     mtm_expect copies[NumPorts];
-    portmap_t sent;
-    portmap_t resolved;
+    bit [NumPorts-1:0] sent = '0;
+    bit [NumPorts-1:0] resolved = '0;
 
     function int dest_count();
       return $countones(dest);
