@@ -60,6 +60,7 @@ module mtm_egress_reader
   typedef struct packed {
     logic valid;
     logic header;
+    logic peek;
   } rd_tag_t;
 
   // queue view
@@ -140,6 +141,10 @@ module mtm_egress_reader
   logic ring_active;
   logic ring_done;
   logic ring_ready;
+  logic ring_peek;
+  logic ring_peek_ok;
+  logic ring_chain;
+  logic peek_back;
 
   assign rd_hdr = header_t'(rd_data_i);
   assign final_errored = head_status_i.final_hdr.errored;
@@ -147,12 +152,14 @@ module mtm_egress_reader
   assign closed_errored = rd_hdr.open ? final_errored : rd_hdr.errored;
   assign closed_len = rd_hdr.open ? final_len : rd_hdr.len_bytes;
   assign hdr_back = tag_q[ReadLatency-1].valid && tag_q[ReadLatency-1].header;
-  assign data_back = tag_q[ReadLatency-1].valid && !tag_q[ReadLatency-1].header;
+  assign data_back = tag_q[ReadLatency-1].valid && !tag_q[ReadLatency-1].header &&
+      !tag_q[ReadLatency-1].peek;
+  assign peek_back = tag_q[ReadLatency-1].valid && tag_q[ReadLatency-1].peek;
 
   always_comb begin
     inflight = '0;
     for (int unsigned i = 0; i < ReadLatency; i++) begin
-      inflight += {1'b0, tag_q[i].valid && !tag_q[i].header};
+      inflight += {1'b0, tag_q[i].valid && !tag_q[i].header && !tag_q[i].peek};
     end
   end
 
@@ -341,6 +348,14 @@ module mtm_egress_reader
           be_ptr_load = 1'b1;
           rd_state_d = RdIdle;
         end
+        if (ring_chain) begin
+          rd_base_d = rd_base_q + 1'b1;
+          rd_next_d = rd_base_q + VposW'(2);
+          rd_issued_d = '0;
+          rd_rsv_d = rsv_t'(1);
+          rd_known_d = 1'b0;
+          rd_state_d = RdRing;
+        end
       end
 
       default: begin
@@ -424,6 +439,8 @@ module mtm_egress_reader
     rd_cmd_d = '0;
     if (ring_issue) begin
       rd_cmd_d = ring_cmd;
+    end else if (ring_peek) begin
+      rd_cmd_d = run_place(queue_of(ClassBestEffort, port_t'(Port)), be_data_run, rd_next_q);
     end else if (hdr_issue || data_issue) begin
       if (issue_cls == ClassScheduled) begin
         rd_cmd_d.en   = 1'b1;
@@ -434,12 +451,19 @@ module mtm_egress_reader
                              hdr_issue ? be_ptr_run : be_data_run, issue_vpos);
       end
     end
-    tag_d = '{valid: hdr_issue || data_issue || ring_issue, header: hdr_issue || ring_issue_hdr};
+    tag_d = '{
+        valid: hdr_issue || data_issue || ring_issue || ring_peek,
+        header: hdr_issue || ring_issue_hdr,
+        peek: ring_peek
+    };
   end
 
   // ring reader
   assign ring_hdr_back = hdr_back && (rd_state_q == RdRing);
-  assign ring_started  = (desc_count_q != '0) && desc_q[desc_tail].started;
+  assign ring_started = (desc_count_q != '0) && desc_q[desc_tail].started;
+  assign ring_peek_ok = (rd_state_q == RdRing) && vpos_ahead(
+      be_frontier_i, rd_next_q
+  ) && be_data_ready;
 
   mtm_egress_ring #(
       .Port(Port)
@@ -456,11 +480,16 @@ module mtm_egress_reader
       .flush_i        (flush_i),
       .drop_i         (drop_i),
       .started_i      (ring_started),
+      .peek_ok_i      (ring_peek_ok),
+      .peek_back_i    (peek_back),
+      .hold_i         (sched_avail && sched_open_i),
       .issue_o        (ring_issue),
       .issue_hdr_o    (ring_issue_hdr),
       .cmd_o          (ring_cmd),
       .active_o       (ring_active),
       .done_o         (ring_done),
+      .peek_o         (ring_peek),
+      .chain_o        (ring_chain),
       .ready_o        (ring_ready),
       .desc_clear_o   (desc_clear_o)
   );
@@ -478,6 +507,7 @@ module mtm_egress_reader
       .base_i       (rd_base_q),
       .next_i       (rd_next_q),
       .data_issue_i (data_issue),
+      .chain_i      (ring_chain),
       .release_i    (release_q[ClassBestEffort]),
       .release_new_i(release_d[ClassBestEffort]),
       .ptr_run_o    (be_ptr_run),
@@ -612,7 +642,8 @@ module mtm_egress_reader
   // reads stay behind the frontier
   `MTM_ASSERT(a_read_behind_frontier, hdr_issue || data_issue |-> vpos_ahead(frontier[issue_cls],
                                                                              issue_vpos))
-  `MTM_ASSERT(a_one_read, $onehot0({hdr_issue, data_issue, ring_issue}))
+  `MTM_ASSERT(a_one_read, $onehot0({hdr_issue, data_issue, ring_issue, ring_peek}))
+  `MTM_ASSERT(a_peek_behind_frontier, ring_peek |-> vpos_ahead(be_frontier_i, rd_next_q))
   `MTM_ASSERT(a_ring_in_ring_state, ring_issue || ring_done |-> rd_state_q == RdRing)
   `MTM_ASSERT(a_ring_state_active, (rd_state_q == RdRing) |-> ring_active)
   `MTM_ASSERT(a_sched_read_open, hdr_issue && (issue_cls == ClassScheduled) |-> sched_open_i)

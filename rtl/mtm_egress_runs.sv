@@ -16,6 +16,7 @@ module mtm_egress_runs
     input  vpos_t                          base_i,
     input  vpos_t                          next_i,
     input  logic                           data_issue_i,
+    input  logic                           chain_i,
     input  vpos_t                          release_i,
     input  vpos_t                          release_new_i,
     output run_t                           ptr_run_o,
@@ -66,6 +67,10 @@ module mtm_egress_runs
     if (hdr_issue_i) begin
       frame_run_d = ptr_run;
       data_run_d  = run_resolve(ptr_run, ptr_i + 1'b1, link_i, detour_i);
+    end else if (chain_i) begin
+      // the next reference becomes the frame header without a header read
+      frame_run_d = data_run_q;
+      data_run_d  = data_run_next;
     end else if (frame_i && !ptr_load_i) begin
       data_run_d = data_issue_i ? data_run_next : data_run_same;
     end
@@ -137,6 +142,7 @@ module mtm_egress_runs
   `MTM_ASSERT(a_header_in_run, hdr_issue_i |-> ptr_ready_o)
   `MTM_ASSERT(a_frame_in_run, frame_i |-> !run_at_end(frame_run_q.pool, frame_run_q.origin, base_i))
   `MTM_ASSERT(a_load_alone, !(ptr_load_i && hdr_issue_i))
+  `MTM_ASSERT(a_chain_in_run, chain_i |-> ptr_load_i && data_ready_o)
 
   // a segment end is passed only through a set link
   `MTM_ASSERT(a_open_link_at_end, run_at_end(release_run_d.pool, release_run_d.origin, release_new_i

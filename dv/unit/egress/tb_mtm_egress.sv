@@ -110,6 +110,7 @@ module tb_mtm_egress;
     int ring_header_reads;
     int last_read;
     int first_beat;
+    int last_beat;
   endclass
 
   localparam int StartAny = 0;
@@ -468,6 +469,7 @@ module tb_mtm_egress;
   int count_ring_frames;
   int count_ring_clear;
   int count_ring_reads;
+  int count_ring_chained;
 
   function automatic int rmask(int v);
     return v & RingVposMask;
@@ -561,6 +563,17 @@ module tb_mtm_egress;
     if (offer_of(cycle) != j) begin
       $fatal(1, "cycle %0d: ring bank %0d read, offered %0d", cycle, j, offer_of(cycle));
     end
+    // a frame whose reference was read ahead follows the cleared one from its header
+    if (ring_cur == null && ring_list.size() != 0 && ring_list[0].ref_reads != 0 &&
+        j == ring_list[0].ring_base % ring_r() &&
+        int'(rd_cmd.row) == ring_row_of(
+            ring_list[0].ring_base
+        )) begin
+      ring_cur  = ring_list[0];
+      ring_next = ring_cur.ring_base;
+      ring_pass.delete();
+      count_ring_chained++;
+    end
     if (ring_cur == null) $fatal(1, "cycle %0d: ring read without a reference", cycle);
     if (j != ring_next % ring_r() || int'(rd_cmd.row) != ring_row_of(ring_next)) begin
       $fatal(1, "cycle %0d: ring read bank %0d row %0d, want word %0d", cycle, j, rd_cmd.row,
@@ -618,20 +631,26 @@ module tb_mtm_egress;
     ring_bank = rd_cmd.en && ring_r() > 0 && int'(rd_cmd.bank) >= NumBanks - ring_r();
     if (ring_bank) begin
       check_ring_read();
-    end else if (rd_cmd.en && ring_list.size() != 0 && ring_list[0].created <= cycle &&
-                 int'(rd_cmd.bank) == place_bank[ring_list[0].base] &&
-                 int'(rd_cmd.row) == place_row[ring_list[0].base]) begin
-      // reference read, a new pass over its ring frame
-      ring_cur = ring_list[0];
-      ring_cur.ref_reads++;
-      ring_next = ring_cur.ring_base;
-      ring_pass.delete();
+    end else if (rd_cmd.en) begin
+      // reference read, a new pass over its ring frame, or the next reference read ahead
+      for (int i = 0; i < 2 && i < ring_list.size(); i++) begin
+        if (ring_list[i].created <= cycle && int'(rd_cmd.bank) == place_bank[ring_list[i].base] &&
+            int'(rd_cmd.row) == place_row[ring_list[i].base]) begin
+          ring_list[i].ref_reads++;
+          if (i == 0) begin
+            ring_cur  = ring_list[0];
+            ring_next = ring_cur.ring_base;
+            ring_pass.delete();
+          end
+        end
+      end
     end
     if (desc_clear.valid) check_ring_clear();
     release_prev = int'(be_release);
   endtask
 
-  // decided in the cycle three before the first beat, aligned and with the lead words read
+  // decided in the cycle three before the first beat with the lead words read, and aligned unless
+  // the buffer covers a whole rotation
   task automatic check_ring_start(frame_c f);
     int words;
     int lead;
@@ -643,7 +662,7 @@ module tb_mtm_egress;
     foreach (ring_pass[i]) if (ring_pass[i] <= cycle - 3) n++;
     if (f != ring_cur) $fatal(1, "ring frame %0d starts outside its pass", f.id);
     if (n < lead) $fatal(1, "ring frame %0d started with %0d words read", f.id, n);
-    if (n < words) begin
+    if (n < words && n < int'(RingBufWords - RingLeadWords)) begin
       at = (offer_of(cycle - 2) >= 0) ? cycle - 2 : cycle - 1;
       if (offer_of(at) != rmask(f.ring_base + 1 + n) % ring_r()) begin
         $fatal(1, "ring frame %0d started unaligned", f.id);
@@ -996,6 +1015,7 @@ module tb_mtm_egress;
         default: ;
       endcase
       f.first_valid = frame_first_valid;
+      f.last_beat = cycle;
       last_handshake = cycle;
       in_frame = 1'b0;
       void'(expected.pop_front());
@@ -1807,23 +1827,20 @@ module tb_mtm_egress;
   endtask
 
   // ring frames only, each written at line rate from its reservation on and the next one
-  // reserved after an interframe gap, to a line-rate mac
+  // reserved after an interframe gap, to a line-rate mac; a frame written well before the previous
+  // one ends must follow it within the 20 bytes (10.24 cycles) of preamble and gap on the wire
   task automatic test_ring_stream(int frames);
+    localparam int WireGap = 10;
+    localparam int EarlyCycles = 100;
     int underruns;
-    int start;
     int s;
-    int beats;
-    int last_done;
-    int backlog;
-    int wire_cycles;
+    int gaps;
+    int gap_sum;
+    int gap_max;
+    frame_c stream[$];
     frame_c f;
     underruns = count_underrun;
-    start = cycle + 2;
-    s = start;
-    f = null;
-    beats = 0;
-    wire_cycles = 0;
-    backlog = 0;
+    s = cycle + 2;
     for (int i = 0; i < frames; i++) begin
       int len;
       int words;
@@ -1836,23 +1853,30 @@ module tb_mtm_egress;
       end
       f = plan_ring(cycle + 2, len, (words * 256 + 124) / 125, 1'b0);
       expect_frame(f, StartAny, 0);
-      beats += words;
-      wire_cycles += (len + 20) * 512 / 1000;
-      last_done = f.ring_done;
+      stream.push_back(f);
       s = f.ring_done + 10;
-      if (vmask(next_base[0] - int'(be_release)) > backlog) begin
-        backlog = vmask(next_base[0] - int'(be_release));
-      end
     end
     drain();
     if (count_underrun != underruns) begin
       $fatal(1, "ring stream: %0d underruns", count_underrun - underruns);
     end
-    $display("ring stream, %0d ring banks: %0d frames, %0d beats, %0d wire cycles, %0d cycles",
-             ring_r(), frames, beats, wire_cycles, last_handshake - start);
+    gaps = 0;
+    gap_sum = 0;
+    gap_max = 0;
+    for (int i = 1; i < stream.size(); i++) begin
+      int gap;
+      if (stream[i].ring_done + EarlyCycles <= stream[i-1].last_beat) begin
+        gap = stream[i].first_valid - stream[i-1].last_beat;
+        gaps++;
+        gap_sum += gap;
+        if (gap > gap_max) gap_max = gap;
+      end
+    end
     $display(
-        "ring stream, %0d ring banks: last frame starts %0d cycles after it is written, %0d words queued at most",
-        ring_r(), f.first_valid - last_done, backlog);
+        "ring stream, %0d ring banks: %0d frames, %0d of them written before the previous one ended, %0d cycles from its last beat to their first beat on average, %0d at most",
+        ring_r(), frames, gaps, (gaps == 0) ? 0 : gap_sum / gaps, gap_max);
+    if (gaps < frames / 4) $fatal(1, "ring stream: too few frames queued behind another");
+    if (gap_max > WireGap) $fatal(1, "ring stream: a written frame waited %0d cycles", gap_max);
   endtask
 
   initial begin
@@ -1912,7 +1936,8 @@ module tb_mtm_egress;
     if (count_ring_clear != count_ring_frames || ring_list.size() != 0) begin
       $fatal(1, "%0d ring frames, %0d cleared", count_ring_frames, count_ring_clear);
     end
-    $display("ring: %0d frames, %0d ring reads", count_ring_frames, count_ring_reads);
+    $display("ring: %0d frames, %0d of them followed without a reference read, %0d ring reads",
+             count_ring_frames, count_ring_chained, count_ring_reads);
 
     if (count_underrun != model_underrun) begin
       $fatal(1, "underrun counted %0d, port-terms model %0d", count_underrun, model_underrun);
