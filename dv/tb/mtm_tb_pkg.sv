@@ -646,6 +646,7 @@ package mtm_tb_pkg;
     bit must_drop;
     int drop_causes = 3;
     mtm_mc_frame mc;
+    bit reference;
     int round = -1;
 
     function string describe();
@@ -1426,7 +1427,11 @@ package mtm_tb_pkg;
         flows[flow_key(c.src, d, 1'b0)].push_back(c);
         all.push_back(c);
         pending++;
-        pool.reference(d);
+        // a copy that is dropped for certain never has a reference in its queue
+        if (c.directive != MustSkip && ring_size != RingSizeOff) begin
+          c.reference = 1;
+          pool.reference(d);
+        end
       end
 
       for (int i = parked.size() - 1; i >= 0; i--) begin
@@ -1629,7 +1634,8 @@ package mtm_tb_pkg;
     function void copy_resolved(mtm_expect e, longint end_cycle);
       e.mc.resolved[e.dst] = 1;
       if (e.delivered) e.mc.sent[e.dst] = 1;
-      pool.reference_done(e.dst, end_cycle);
+      if (e.reference) pool.reference_done(e.dst, end_cycle);
+      e.reference = 0;
     endfunction
 
     function void check(mtm_egress_frame frame, mtm_expect e);
