@@ -27,19 +27,11 @@ module mtm_bankarray
   logic [NumBanks-1:0][ Writers-1:0] wr_hit;
   logic [NumBanks-1:0][NumPorts-1:0] rd_hit;
 
-  // reads and writes decoded apart, because the write grants depend on the read decode
+  // reads decoded apart from writes, because the write grants depend on the read decode
   always_comb begin
     for (int unsigned b = 0; b < NumBanks; b++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         rd_hit[b][p] = rd_cmd_i[p].en && (rd_cmd_i[p].bank == bank_t'(b));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      for (int unsigned w = 0; w < Writers; w++) begin
-        wr_hit[b][w] = write_cmd[w].en && (write_cmd[w].bank == bank_t'(b));
       end
     end
   end
@@ -56,6 +48,13 @@ module mtm_bankarray
 
     assign bank_read  = |rd_hit[b];
     assign bank_write = |wr_hit[b];
+
+    // write decode per bank, to keep each loop short for elaboration
+    always_comb begin
+      for (int unsigned w = 0; w < Writers; w++) begin
+        wr_hit[b][w] = write_cmd[w].en && (write_cmd[w].bank == bank_t'(b));
+      end
+    end
 
     always_comb begin
       read_row   = '0;

@@ -531,12 +531,10 @@ module mtm_reserve
     writer_next = '0;
     writer_base = '0;
     for (int unsigned e = 0; e < NumAged; e++) begin
-      for (int unsigned q = 0; q < NumQueues; q++) begin
-        if (oldest[e] && entry_queue[e] == queue_t'(q)) begin
-          has_writer[q] = 1'b1;
-          writer_next[q] |= entry_next[e];
-          writer_base[q] |= entry_base[e];
-        end
+      if (oldest[e]) begin
+        has_writer[entry_queue[e]] = 1'b1;
+        writer_next[entry_queue[e]] |= entry_next[e];
+        writer_base[entry_queue[e]] |= entry_base[e];
       end
     end
 
