@@ -197,7 +197,7 @@
       drain();
     end
     ring_finish();
-    $display("%0d rounds of %0d frames: %0d unicast, %0d multicast copies, order checked at every egress",
+    $display("%0d rounds, %0d frames: %0d unicast, %0d multicast copies, order checked at every egress",
              env.model.round_now + 1, sent, unicast, copies);
   endtask
 
