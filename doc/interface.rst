@@ -323,11 +323,11 @@ never spans more than two segments, and its placement is fixed at reservation.
 While the queue's reservation position is in its fixed segment:
 
 * The frame detours when the pool is enabled (``POOL_CFG.ENABLE``), the queue
-  has fewer than two detour records, a pool segment is free, and either the
-  queue is above its threshold or W exceeds the fixed free words. It is
-  placed at word 0 of the free segment with the lowest number. The queue
-  records a detour: the vpos of the frame (leave point), the segment, and the
-  fixed count (return count). h grows by one.
+  has a free detour record (a queue keeps at most four), a pool segment is
+  free, and either the queue is above its threshold or W exceeds the fixed
+  free words. It is placed at word 0 of the free segment with the lowest
+  number. The queue records a detour: the vpos of the frame (leave point),
+  the segment, and the fixed count (return count). h grows by one.
 * Otherwise the frame is placed in the fixed segment when W is at most the
   fixed free words, at offset ``fixed count mod SegWords``, and the fixed count
   grows by W.
@@ -353,9 +353,9 @@ still open):
 
 A dropped frame counts as pool_full when it would have taken a pool segment
 (the pool is enabled, the queue is above its threshold or the words do not
-fit in the fixed free words, and, in the fixed segment, the queue has fewer
-than two detour records) but no segment is free. Every other drop counts as
-be_full. A dropped frame changes no count, no record and no link.
+fit in the fixed free words, and, in the fixed segment, the queue has a free
+detour record) but no segment is free. Every other drop counts as be_full. A
+dropped frame changes no count, no record and no link.
 
 The fixed words released are counted at the release position. While the
 release position is in the fixed segment, the fixed words before it are
@@ -393,8 +393,7 @@ At most one segment is granted a cycle, because the reservation pipeline
 decides one frame a cycle. Several segments can be released in one cycle.
 A placement decided in a cycle uses the release position and the fixed words
 released of that cycle. A segment released in that cycle still counts in h,
-and a detour record retired in that cycle no longer counts against the limit
-of two records.
+and a detour record retired in that cycle is already free.
 
 Clearing ``POOL_CFG.ENABLE`` stops new detours and new continuations into
 the pool. Frames already placed in the pool are read as usual, and a queue in
@@ -887,6 +886,17 @@ R(y) is the wire time left at the start of cycle y, a multiple of 1/8 ns. R is
 0 after reset, and in every cycle y, R(y + 1) = max(0, R(y) + W(L) - 15.625 ns),
 with W(L) counted when ``tx_start_i`` is valid. R does not depend on the time
 input, so a step leaves it unchanged.
+
+The egress starts a cut-through frame with L set to its reserved length in
+bytes, 4 x (rsv_words - 1), because its final length is not known yet. When
+the last beat of a frame is taken and the frame is shorter than the L it
+started with, the egress sets ``tx_start_i.trim`` for that cycle with
+``tx_start_i.trim_bytes`` = D, the bytes it did not send. In that cycle y, R(y)
+is first lowered to max(0, R(y) - 8 x D ns), and F to max(Tg(y - 1), F - 8 x D
+ns) when cycles y - 1 and y both have a valid gate time (F stays as it is
+otherwise), and the rules above then apply. A trim never comes in the cycle of a
+start, so both counts follow the frames actually on the wire and stay bounded
+while the MAC sends at line rate.
 
 Frames of both classes count in both, and so do frames started while gating is
 disabled. For a query in cycle c, with t = Tg(c + 2), and F and R taken at the

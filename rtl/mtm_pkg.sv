@@ -63,7 +63,7 @@ package mtm_pkg;
   localparam int unsigned PoolSegW = (NumPoolSegs > 1) ? $clog2(NumPoolSegs) : 1;
   localparam int unsigned SegCountW = $clog2(NumPoolSegs + 1);
   localparam int unsigned FixCountW = SegW + 1;
-  localparam int unsigned MaxDetours = 2;
+  localparam int unsigned MaxDetours = 4;
   localparam int unsigned ThresholdW = 10;
   localparam int unsigned ThresholdReset = 717;
 
@@ -310,6 +310,8 @@ package mtm_pkg;
     logic   valid;
     class_e cls;
     len_t   len_bytes;
+    logic   trim;
+    len_t   trim_bytes;
   } tx_start_t;
 
   // register window forwarded to the gate units
