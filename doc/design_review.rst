@@ -116,7 +116,9 @@ Findings on the first plan
      - medium
      - The ring can be off, and the proofs run with the ring off and with a
        one-bank ring.
-     - Not built yet (formal proofs).
+     - Cover ``ReleaseBesideWrite`` of the ``reach`` proof, ring off (see
+       Buffer core proofs, Depth). The one-bank ring is not built, so its
+       proofs are not run.
    * - 11
      - A detour in a single pool bank takes one write a cycle, so two
        back-to-back long frames in it overflow a 512-word staging RAM.
@@ -301,7 +303,10 @@ egress start of best effort, and the gate's guard band and shadow lists.
        before the close, and one chained behind a long frame can still end up
        to about 6 ns after it.
      - Gate unit test (+200, -200 and +244 ppm, frames at the limit on an idle
-       wire, chained and taken a cycle late), top-level test ``gate_rate``.
+       wire, chained and taken a cycle late), top-level tests ``gate_rate``
+       and ``gate_rate.small`` (best-effort frames judged on the MAC's wire
+       at +244 ppm, at the slowest ordinary advance, and at rates wandering
+       between them across steps).
 
 Findings on pool segments and the ring plan
 -------------------------------------------
