@@ -1,5 +1,6 @@
 rtl/mtm_pkg.sv
 rtl/mtm_sram_sp.sv
+rtl/mtm_sram_2p.sv
 rtl/mtm_reserve_age.sv
 rtl/mtm_reserve_arb.sv
 rtl/mtm_reserve_sched.sv

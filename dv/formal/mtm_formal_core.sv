@@ -214,6 +214,38 @@ module mtm_formal_core
     assign wr_data[p] = wr_req[p].data;
   end
 
+  // The proofs run with the ring off: the size is set to RingOff once after reset.
+  ring_size_req_t              ring_size_req;
+  ring_size_rsp_t              ring_size_rsp;
+  logic                        ring_off_q;
+  logic                        rsv_hold;
+  logic                        rsv_busy;
+  ring_size_e                  ring_size;
+  ring_vpos_t                  ring_rsv;
+  ring_vpos_t                  ring_room;
+  logic                        desc_free;
+  desc_t                       desc_next;
+  ring_alloc_t                 ring_alloc;
+  portmap_t                    ref_return;
+  seg_t         [NumPorts-1:0] ref_return_seg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  portmap_t                    mc_drop;
+  ring_vpos_t                  ring_frontier;
+  ring_status_t                ring_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bank_cmd_t    [NumPorts-1:0] ref_wr_cmd;
+  word_t        [NumPorts-1:0] ref_wr_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_off_q <= 1'b0;
+    end else if (ring_size_rsp.done) begin
+      ring_off_q <= 1'b1;
+    end
+  end
+
+  assign ring_size_req = '{valid: !ring_off_q, size: RingOff};
+
   mtm_reserve u_reserve (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -244,7 +276,22 @@ module mtm_formal_core
       .pool_link_seg_o  (pool_link_seg),
       .pool_link_o      (pool_link_value),
       .pool_idle_free_o (pool_idle_free),
-      .pool_idle_seg_o  (pool_idle_seg)
+      .pool_idle_seg_o  (pool_idle_seg),
+      .egress_en_i      ('1),
+      .ring_size_i      (ring_size),
+      .ring_rsv_i       (ring_rsv),
+      .ring_room_i      (ring_room),
+      .desc_free_i      (desc_free),
+      .desc_next_i      (desc_next),
+      .rsv_hold_i       (rsv_hold),
+      .rsv_busy_o       (rsv_busy),
+      .ring_alloc_o     (ring_alloc),
+      .ref_return_o     (ref_return),
+      .ref_return_seg_o (ref_return_seg),
+      .mc_drop_o        (mc_drop),
+      .ring_frontier_o  (ring_frontier),
+      .ref_wr_cmd_o     (ref_wr_cmd),
+      .ref_wr_data_o    (ref_wr_data)
   );
 
   mtm_pool u_pool (
@@ -262,7 +309,21 @@ module mtm_formal_core
       .idle_seg_i  (pool_idle_seg),
       .link_o      (pool_link),
       .held_o      (pool_held),
-      .status_o    (pool_status)
+      .status_o    (pool_status),
+      .ring_size_req_i (ring_size_req),
+      .ring_size_rsp_o (ring_size_rsp),
+      .rsv_hold_o      (rsv_hold),
+      .rsv_busy_i      (rsv_busy),
+      .ring_size_o     (ring_size),
+      .ring_rsv_o      (ring_rsv),
+      .ring_room_o     (ring_room),
+      .desc_free_o     (desc_free),
+      .desc_next_o     (desc_next),
+      .ring_alloc_i    (ring_alloc),
+      .ref_return_i    (ref_return),
+      .ref_return_seg_i(ref_return_seg),
+      .desc_clear_i    ('0),
+      .ring_status_o   (ring_status)
   );
 
   mtm_bankarray u_bankarray (
@@ -270,6 +331,8 @@ module mtm_formal_core
       .rst_ni   (rst_ni),
       .wr_cmd_i (wr_cmd),
       .wr_data_i(wr_data),
+      .ref_wr_cmd_i (ref_wr_cmd),
+      .ref_wr_data_i(ref_wr_data),
       .rd_cmd_i (rd_cmd_q),
       .rd_busy_o(rd_busy),
       .rd_data_o(rd_data)
