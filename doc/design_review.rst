@@ -72,7 +72,8 @@ Findings on the first plan
      - medium
      - A multicast request that meets a pending reference is refused for that
        turn and retried on its port's next turn.
-     - Not built yet (multicast ring).
+     - Top-level test ``ring_review5``, and the reserve unit test (multicast
+       requests passed over while a reference is pending).
    * - 6
      - The gate time lags the time input by P cycles, and a time unit that
        corrects its rate would make every change of increment a step.
@@ -107,8 +108,8 @@ Findings on the first plan
      - A new ring size is taken only when the ring is empty and the banks it
        claims are free, otherwise PSLVERR. An idle queue moves to its return
        point and releases its segment.
-     - Top-level test ``pool_idle`` for the idle queue. The ring part is not
-       built yet (multicast ring).
+     - Top-level tests ``pool_idle`` for the idle queue and ``ring_size`` for
+       the ring size.
    * - 10
      - The formal build has 2 pool banks and the ring takes at least one, so a
        pool bank released while another writer reaches into the next bank
@@ -133,7 +134,8 @@ Findings on the first plan
      - medium
      - The ring holds N banks by default, and N/2 remains a setting with its
        limit stated.
-     - Not built yet (multicast ring).
+     - Top-level tests ``ring_broadcast`` (R = N) and ``ring_broadcast_half``
+       (R = N/2), 200,000 cycles each.
 
 Second review of the first plan
 -------------------------------
@@ -319,7 +321,7 @@ a put-back or a too-long drop of a frame that spans two segments, two frames
 crossing segment ends back to back, the fixed words released with two detour
 records, a release and a grant in one cycle, a reader waiting at an open
 continuation, and the threshold with several segments held. The ring rows
-change its plan and have no test until it is built.
+changed its plan before it was built.
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +355,8 @@ change its plan and have no test until it is built.
      - A new ring size is taken only in a cycle in which the reservation
        pipeline holds no request, and the claimed segments are checked after
        that cycle's grant.
-     - Not built yet (multicast ring).
+     - Top-level test ``ring_size`` (40 size writes under unicast traffic), and
+       the reserve unit test (size handshake checked every cycle).
    * - 31
      - An egress that declines a ring slot because its buffer is full waits
        16 cycles for the bank to come round again at R = N and at R = N/2,
@@ -362,7 +365,8 @@ change its plan and have no test until it is built.
      - high
      - Ring reads get a buffer of at least ceil(N x 125 / 256) words plus the
        read latency and the start lead (16 words in the large build).
-     - Not built yet (multicast ring).
+     - Top-level tests ``ring_broadcast`` and ``ring_broadcast_half`` (no
+       underrun), egress unit test (ring stream at both ring sizes).
    * - 32
      - With one pending reference per queue and the ingress writing references
        one a cycle, broadcasts are reserved at most once every 18 cycles for
@@ -370,7 +374,8 @@ change its plan and have no test until it is built.
      - medium
      - The reserve writes reference words itself from the decision, outside
        the ingress write slot.
-     - Not built yet (multicast ring).
+     - Reserve and bank array unit tests (reference writes beside ingress
+       writes), top-level tests ``ring_broadcast`` and ``ring_review5``.
    * - 33
      - Descriptors are freed oldest first and number 32, so one destination
        with a long closed best-effort window or a cleared EGRESS_EN stops
@@ -379,7 +384,10 @@ change its plan and have no test until it is built.
      - A reference is accepted only when its destination is enabled and below
        an occupancy limit, and the descriptor table is sized to the ring in
        minimum frames (512).
-     - Not built yet (multicast ring).
+     - Top-level tests ``ring_dest_drop`` (disabled egress, occupancy limit) and
+       ``ring_desc``. In both product builds the ring runs out of room before
+       it runs out of descriptors, so descriptor exhaustion is reached only in
+       the reserve unit test.
    * - 34
      - A one-word reference that ends exactly at a pool segment's end leaves
        the continuation open, and every later reference to that queue is
@@ -387,7 +395,7 @@ change its plan and have no test until it is built.
      - low
      - A reference may set the continuation to the return point, which takes
        no pool segment.
-     - Not built yet (multicast ring).
+     - One directed case in the reserve unit test.
 
 The review also found the timing of the reservation pipeline stated
 differently in the protocol model and in the specification. The

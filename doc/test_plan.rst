@@ -134,6 +134,31 @@ Top-level tests
      - the hot-spot workload of Switch Architecture with Banked Multi-port
        Memory, section 4.2, with bias 4 and 8, the same traffic with the pool
        disabled and enabled: loss with the pool at most half the loss without
+   * - ``ring_order``
+     - unicast and multicast frames from several sources to shared
+       destinations, every frame in reservation order at each egress
+   * - ``ring_dest_drop``
+     - destinations dropped from a multicast frame because the egress is
+       disabled, the queue is full or above the occupancy limit, each counted
+       as mc_drop at its egress and matched to a hand count
+   * - ``ring_desc``
+     - the ring filled by a stalled destination: frames refused for lack of
+       ring room (ring_drop), which in both product builds comes before the
+       descriptors run out
+   * - ``ring_off``
+     - RING_CFG.SIZE = 0: every multicast frame dropped whole and counted,
+       every pool segment usable by detours
+   * - ``ring_size``
+     - size changes refused with PSLVERR while the ring holds a frame or a
+       reference or its banks are held, taken when free, RING_STATUS, and 40
+       size writes under unicast traffic
+   * - ``ring_broadcast``, ``ring_broadcast_half``
+     - a line-rate broadcast from one port for 200,000 cycles at R = N and
+       R = N/2: every copy delivered, no underrun
+   * - ``ring_review5``
+     - design review case 5: two broadcast sources and long unicast frames to
+       one destination, no staging_full and every port reserving in each
+       window of 7,500 cycles
 
 The bound checker ``dv/formal/mtm_core_checker.sv`` runs in every top-level
 test with the formal properties written as concurrent assertions.
@@ -171,17 +196,3 @@ the requests in consecutive cycles needs a new segment. C6 sweeps a 17-word
 request with 10 fixed words free and no segment free across the release of a
 382-word frame. C7 sweeps a request across the idle-queue return, with a
 second queue taking a new segment two cycles later.
-
-Planned tests
--------------
-
-These tests belong to features that are not in this version.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What it will check
-   * - ``multicast``
-     - merge order at each destination, per-destination drops, descriptor
-       exhaustion, ring off, line-rate broadcast for 200,000 cycles
