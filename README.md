@@ -16,12 +16,12 @@ against a stepped time base.
   | cut-through FIFO    |                  +------+-----+   +------+-----------+
   +----+-----------+----+                         | gate window    |
        | reserve   | write                        |                |
-  +----v-----------v----+                  +------v----------------v--+
-  | mtm_reserve         |                  | mtm_gate x N             |
-  | vpos pointers, age  |                  | lists, executor, step    |
-  | matrix, arbiter,    |                  | resolver, guard band     |
-  | frontier            |                  +------------+-------------+
-  +----+----------------+                               | gate states, fits
+  +----v-----------v----+  +-------------+ +------v----------------v--+
+  | mtm_reserve         |<>| mtm_pool    | | mtm_gate x N             |
+  | vpos pointers, age  |  | segments,   | | lists, executor, step    |
+  | matrix, arbiter,    |  | ring,       | | resolver, guard band     |
+  | frontier, references|  | descriptors | +------------+-------------+
+  +----+----------------+  +-------------+              | gate states, fits
        | bank commands                                  |
   +----v----------------+   read data     +-------------v-------------+
   | mtm_bankarray       |---------------->| mtm_egress x N            |
@@ -47,17 +47,18 @@ against a stepped time base.
   allocation (threshold 70% by default, in 1/1024 steps), with up to four
   detour records per queue, release as the read position leaves a segment
   and return of idle queues to their fixed segment.
+- Best-effort multicast stored once in a ring of N or N/2 pool banks (or
+  none), with one reference word per accepted destination written by the
+  reserve, descriptors (512 in the large build) freed in order, per-destination drops and a fixed
+  read rotation that keeps every reader at line rate.
 - Bank arbitration with reads first and the oldest reservation next, and a
   write frontier per queue that the egress never passes.
 - Per-port gate lists of 64 entries with a shadow list, handover at a cycle
   boundary, step resolution within the gate's fixed delay, and a guard band
   that models the wire and covers a time input up to 244 ppm fast.
 - Frame checks, per-port drop and error counters, watermarks, stream table,
-  pool settings and gate windows over APB4, and a C register header
+  pool and ring settings and gate windows over APB4, and a C register header
   (`sw/mtm_regs.h`).
-
-The multicast ring is not in this version. A best-effort frame with more than
-one destination is dropped and counted (ring_drop).
 
 ## Use
 
