@@ -103,61 +103,56 @@ the large build unless stated. Targets come from the requirements.
 | scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames (952 with the second beat after 2 cycles, 48 after 3) | `make test` (latency) |
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles | `make test` (latency) |
 | scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 174 frames | `make test` (latency_gated) |
-| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port, 225 steps (121 forward, 104 back) and handovers | no error | no error in 7,905 held starts and 1,843 open-gate starts | `make test` (gate_schedule) |
-| the same on the small build | no error | no error in 4,037 held starts and 877 open-gate starts, 233 steps | `make test` (gate_schedule.small) |
-| best-effort frames on the wire in a closed window, 100% best-effort load on every port | none | none in 19,635 frames checked (9,982 on the small build) | `make test` (gate_schedule) |
-| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles | no loss | 720 of 6,961 frames dropped (be_full), 10.3% (known issue) | `make test` (uniform90) |
-| the same on the small build | no loss | 333 of 3,452 frames dropped (be_full), 9.6% (known issue) | `make test` (uniform90.small) |
-| buffer core proofs on the formal build | proved | bank rules proved unbounded (pdr), no word lost or duplicated to depth 11 and 14, reservation order to depth 15, write granted within 17 cycles to depth 24 | `make formal` |
-| synthesis of the large build with the IHP SG13G2 cells and macros, OpenSTA at the slow corner (1.08 V, 125 C), 64 MHz, before placement | no negative slack | worst slack +0.029 ns (gate list check from its list RAM), WNS 0, TNS 0 | `make synth` |
-| cells and area | | 708,402 cells, 224 macros (20.17 mm2), 30.06 mm2 in all | `make synth` |
+| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | GATE_LARGE | `make test` (gate_schedule) |
+| the same on the small build | no error | no error in 3,745 held starts and 925 open-gate starts, 235 steps (124 forward, 111 back) | `make test` (gate_schedule.small) |
+| best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | WIRE_LARGE | `make test` (gate_schedule) |
+| the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,057 frames (4,573 fast, 4,345 slow, 3,718 wandering, 421 drain); 6,020 on the small build | `make test` (gate_rate, gate_rate.small) |
+| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled | no loss | 6,936 of 6,936 frames delivered in 210,546 cycles | `make test` (uniform90) |
+| the same on the small build | no loss | 3,421 of 3,421 frames delivered in 207,512 cycles | `make test` (uniform90.small) |
+| hot-spot load, bias 4, hot output rotating every 5,000 cycles, 80,000 cycles per run, loss with the pool against loss without | at most 0.5 | 5.46% against 18.58% of frames, ratio 0.294 (0.290 by bytes) | `make test` (hotspot4) |
+| the same with bias 8 | at most 0.5 | 14.11% against 27.67% of frames, ratio 0.510 (0.491 by bytes), missed | `make test` (hotspot8) |
+| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 29 of 30 killed (21 by a testbench check, 6 by an RTL assertion, 2 by a testbench cycle watchdog), 1 waived (m31), none survived | `make mutants` |
+| buffer core proofs on the formal build, ring off | proved | words 11, value 12, order 12, segment holders 16 cycles deep, write granted within 17 cycles to depth 24, every cover reached; bank rules unbounded (pdr) undecided on one rule after 30 minutes | `make formal` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error | `make model` |
-
-### Synthesis
-
-Cells by unit from `make synth` (large build, slow corner library):
-
-| unit | instances | cells | macros | area (mm2) |
-| --- | --- | --- | --- | --- |
-| mtm_bankarray | 1 | 158,663 | 128 | 11.80 |
-| mtm_gate | 16 | 273,945 | 48 | 6.47 |
-| mtm_ingress | 16 | 61,677 | 48 | 8.56 |
-| mtm_egress | 16 | 66,047 | 0 | 1.10 |
-| mtm_reserve | 1 | 78,728 | 0 | 0.97 |
-| mtm_regs | 1 | 63,385 | 0 | 1.02 |
-| mtm_gate_timebase | 1 | 5,954 | 0 | 0.13 |
-
-The figures come from synthesis with an ideal clock and no wire load, so they
-are optimistic for the crossbars, which spread over about 10 mm2 of bank
-macros. The only timing exceptions are a false path from `rst_ni`, which is
-asserted asynchronously and released by the reset synchronizer, and, before
-placement only, a false path through the unbuffered synchronized reset net.
 
 ## Known issues
 
-- Pool segments, detours and the multicast ring are not built. A best-effort
-  frame with more than one destination is dropped (ring_drop), pool_full reads
-  0, and the hot-spot, pool and multicast tests of `doc/test_plan.rst` do not
-  exist yet.
-- Without pool segments each best-effort queue holds 1,024 words, and the
-  90% uniform load test loses about 10% of its frames to full queues
-  (uniform90 and uniform90.small fail and are listed in
-  `dv/tests/known_failures.txt`). At 100% load with one input per output,
-  0.17% of best-effort frames are dropped for the same reason (latency test).
-- The guard band counts wire time in nominal nanoseconds. When the time input
-  runs faster than nominal, a frame ends later in gate time than W(L) says
-  (by the rate error times the wire time, 1.2 ns for a 1,522-byte frame at
-  100 ppm). The gate tests keep a guard entry before scheduled windows.
-- The formal proofs replace the egress with a reader model, and all but the
-  bank rules are bounded at shallow depths (11 to 24 cycles). An unbounded
-  grant proof did not converge in 25 minutes and is not run. The checker that
-  carries the same properties into the top-level tests has not yet been shown
-  to fire on a planted fault.
-- The Murphi message model was not run with every feature on at once (it
-  passes 17 million states in five minutes), nor with best-effort unicast to
-  two outputs with the pool on.
-- Coverage, mutation testing and place and route are not run yet.
-- The gate list check path has 0.029 ns of slack before placement, and 18
-  other gate paths have more than 40 logic levels with 1.1 to 4.5 ns of slack.
-- `rtl/mtm_egress.sv` has about 650 lines of logic, past the 600-line split
-  guideline.
+- The multicast ring is not in this version. A best-effort frame with more
+  than one destination is dropped and counted (ring_drop), and the ring
+  registers, ring watermarks and per-destination multicast drop counters do
+  not exist yet.
+- The hot-spot ratio at bias 8 is 0.510 against a target of at most 0.5
+  (hotspot8, listed in `dv/tests/known_failures.txt`). It was 0.572 with two
+  detour records per queue. The design review (finding 29) puts the limit in
+  the total storage.
+- `make formal` fails: the unbounded proof of the bank rules (banks_pdr)
+  leaves one of its nine rules undecided after 30 minutes. The bounded proofs
+  are shallow (11 to 24 cycles), no bounded task reaches a pool continuation
+  and a return, the planted fault fixed_without_room is not caught at depth
+  11, and only the ring-off configuration exists. The harness reader reports
+  a queue idle whenever no frame is being read, which is weaker than the
+  specification.
+- `make checker-faults` fails on three pool rows: the bound checker did not
+  fire on seg_released_early (SegFreedEmpty) or idle_return_busy
+  (IdleSegFreedEmpty), and fixed_without_room fired WriteOnFreeWord instead
+  of RoomBound.
+- The guard band's F count (gate time) grows ahead of the wire when the time
+  input runs slow for a long stretch of back-to-back frames, about 12 ms after
+  60 s at -200 ppm, which then holds best effort back for as long when a list
+  with a close becomes active (design review finding 37, not fixed).
+- `make synth` was not rerun on this version. The last complete run, on the
+  version before pool segments, gave 708,402 cells and 224 macros with no
+  negative slack at the slow corner before placement; a run on this version
+  was stopped in ABC on mtm_reserve before it finished.
+- The Murphi message model keeps two detour records per queue and was not
+  run with every feature on at once (it passes 17 million states in five
+  minutes), nor with best-effort unicast to two outputs with the pool on.
+- Coverage and place and route are not run yet.
+- The mutant waiver m31 rests on reading the code, not on an eqy proof.
+- The specification does not state in which cycle a scheduled frame waiting
+  behind a busy egress starts once the egress is free. The gate checker
+  allows 16 cycles, and the next opening when the gate closes within them.
+- One run of `.ci/run` took 22 minutes 43 seconds on an 8-core machine that
+  it shared with another run for about its first 11 minutes (3,948 CPU
+  seconds in the test runner, 1,567 in the mutants), against the ten minutes
+  that CI aims at.
