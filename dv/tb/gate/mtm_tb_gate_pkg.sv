@@ -864,6 +864,13 @@ package mtm_tb_gate_pkg;
         // The egress is not idle in the cycle of the last beat, so the start is decided one
         // cycle later at the earliest and the first beat follows in the cycle after that.
         lower = sched_start_from(g, max_of(predicted, g.last_end + 2), start);
+        // A start that the slack delays past a close is put back and follows the next opening.
+        for (longint c = lower; c <= lower + SchedSlack && c < start; c++) begin
+          if (!g.sched_open_at(now, c)) begin
+            lower = sched_start_from(g, c + 1, start);
+            break;
+          end
+        end
         if (start < predicted || start > lower + SchedSlack)
           mtm_log::error($sformatf(
                          "port %0d scheduled frame %0d (first ingress beat %0d) behind a busy egress presented in cycle %0d, expected from %0d to %0d (previous frame ended %0d, last step at the gate %0d, last handover %0d, gate time %0d in cycle %0d and %0d in cycle %0d, active list %0s)",

@@ -103,9 +103,9 @@ the large build unless stated. Targets come from the requirements.
 | scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames (952 with the second beat after 2 cycles, 48 after 3) | `make test` (latency) |
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles | `make test` (latency) |
 | scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 174 frames | `make test` (latency_gated) |
-| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | GATE_LARGE | `make test` (gate_schedule) |
+| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | no error in 7,423 held starts, 1,881 open-gate starts and 4,811 starts behind a busy egress, 240 steps (121 forward, 119 back) | `make test` (gate_schedule) |
 | the same on the small build | no error | no error in 3,745 held starts and 925 open-gate starts, 235 steps (124 forward, 111 back) | `make test` (gate_schedule.small) |
-| best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | WIRE_LARGE | `make test` (gate_schedule) |
+| best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | none in 19,049 frames (9,535 on the small build), 9,162 of them judged at the covered rate because this time base runs up to 4% fast | `make test` (gate_schedule) |
 | the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,057 frames (4,573 fast, 4,345 slow, 3,718 wandering, 421 drain); 6,020 on the small build | `make test` (gate_rate, gate_rate.small) |
 | uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled | no loss | 6,936 of 6,936 frames delivered in 210,546 cycles | `make test` (uniform90) |
 | the same on the small build | no loss | 3,421 of 3,421 frames delivered in 207,512 cycles | `make test` (uniform90.small) |
