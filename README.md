@@ -152,7 +152,6 @@ the large build unless stated. Targets come from the requirements.
 - The specification does not state in which cycle a scheduled frame waiting
   behind a busy egress starts once the egress is free. The gate checker
   allows 16 cycles, and the next opening when the gate closes within them.
-- One run of `.ci/run` took 22 minutes 43 seconds on an 8-core machine that
-  it shared with another run for about its first 11 minutes (3,948 CPU
-  seconds in the test runner, 1,567 in the mutants), against the ten minutes
-  that CI aims at.
+- `.ci/run` took 15 minutes 55 seconds on an otherwise idle 8-core machine
+  (test runner 955 s of wall time and 4,175 CPU seconds, the mutants beside
+  it 934 s and 1,641 CPU seconds), against the ten minutes that CI aims at.
