@@ -491,3 +491,117 @@ wire.
        + 17 ns, so a slow time input cannot carry F ahead of the line-rate
        count. At the nominal rate the limit is not reached.
      - Not fixed in this version.
+
+Findings on ring segments lent to the pool
+------------------------------------------
+
+The fifth review covered a change to the ring plan. The segments that the ring
+claims are granted to best-effort queues while no descriptor is in use, after
+every other segment, and a multicast frame is dropped as ring_drop while a
+queue holds one of them.
+
+The interlock held in every case worked through cycle by cycle. A claimed
+segment granted in cycle y refuses a multicast frame decided in y + 1, because
+the grant is in the pool state that the decision reads. A descriptor allocated
+in y keeps the claimed segments from a continuation decided in y + 1. A
+decision in the cycle in which the last descriptor is freed, or in which a lent
+segment is released by its reader or by the idle-queue return, is safe whichever
+way it counts them, because every read and write of that ring frame or segment
+has been issued by then. A ``RING_CFG`` write is decided only with the pipeline
+empty, so it sees a grant of the cycle before. Detour records and continuations
+into a lent segment follow the ordinary rules. An egress cannot still be
+reading a lent segment when the ring takes its next frame, because the segment
+is released only after the release position has passed its last word. Reset
+clears every owner and descriptor. The hot-spot workload, which is unicast,
+sees the 32 segments of a ring that is off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - With the ring empty and segments 0 to 23 held, queue 5 has 800 fixed
+       and 1,024 pool words unread when a 382-word frame puts 300 words past
+       the end of segment 23. They take claimed segment 24, where the unchanged
+       plan drops the frame as pool_full because only 224 fixed words are
+       free. The queue fills segment 24 behind the older words, so the
+       segment is released after 2,848 words at line rate, at least 5,833
+       cycles. A line-rate broadcast source loses all 135 of its minimum
+       frames in that time as ring_drop, for one unicast frame saved. While
+       the load needs more than 24 segments, the next grant above segment 23
+       lends a claimed segment again soon after the last one is released, so
+       multicast loses nearly every frame for as long as the load lasts. When
+       one queue holds every segment, its last lent segment is released after
+       33,792 words, about 69,200 cycles or 1,609 minimum frames per source.
+     - medium
+     - A multicast frame refused while a claimed segment is lent stops further
+       lending until the ring allocates its next descriptor, so multicast waits
+       only for the segments already lent. The specification states the
+       refusal and its bound.
+     - Not fixed in this version.
+   * - 39
+     - ``EGRESS_EN`` bit 9 is cleared while unicast traffic to port 9
+       continues. Its best-effort queue reads nothing, stays above its
+       threshold and takes segments until it holds a lent one, within about
+       60,000 cycles at 90% uniform load. From then on every multicast frame
+       on every port is dropped as ring_drop until bit 9 is set again and the
+       queue has drained past the segment. In the unchanged plan the same
+       case costs multicast only the copies for port 9, counted as mc_drop,
+       because a disabled destination accepts no reference (finding 33) and
+       the ring keeps its banks. A MAC that holds tready low, or a best-effort gate that
+       is closed for most of its cycle, stretches the hold the same way.
+     - medium
+     - A claimed segment is granted only to a queue whose egress is enabled,
+       as a reference is accepted only by an enabled destination. A queue
+       whose egress is disabled after the grant, a MAC stall or a long closed
+       window then blocks the ring as a queued reference already does, and the
+       specification states it.
+     - Not fixed in this version.
+   * - 40
+     - The specification read with the plan gives two outcomes in four
+       places. With R = N, the ring empty and segment 31 lent, a
+       ``RING_CFG`` write of SIZE 1 is taken under the specification's rule
+       (every claimed segment in the ring or held by no queue) and refused
+       with PSLVERR under the plan's (held by no queue), while
+       ``RING_STATUS.CHANGE`` reads 1 under both. ``POOL_STATUS.IN_USE``
+       leaves out the ring's segments, so a lent segment may or may not
+       count, and ``POOL_WATERMARK`` peaks at 24 or 32.
+       An egress reads a ring bank only when the rotation offers it, which
+       would let a queue read a lent segment at 2 words in 16 cycles, about a
+       quarter of line rate. The same-cycle outcomes give no rule for a unicast
+       decision in the cycle in which the last descriptor is freed, or for a
+       multicast decision in the cycle in which a lent segment is released,
+       which the reserve unit test's cycle model needs.
+     - low
+     - The size change is taken, because the ring room rule keeps ring frames
+       out until the lent segment is released. Lent segments count in
+       ``IN_USE``, and the rotation applies to ring frames alone. Both
+       same-cycle decisions use the state before the release, as a multicast
+       decision already does for a ring release. A new ``RING_STATUS`` bit
+       shows a lent segment, because EMPTY and CHANGE both read 1 while
+       multicast frames are refused.
+     - Not fixed in this version.
+   * - 41
+     - A unicast decision in cycle y grants claimed segment 24, and a
+       multicast decision in y + 1 must refuse its frame. A multicast decision
+       in y allocates a descriptor, and a continuation decided in y + 1 must
+       skip the claimed segments. No model or proof reaches either pair. The
+       formal core sets the ring off after reset and its one-bank ring is not
+       run, the pipeline model has a descriptor but no claimed segment, and
+       the message model keeps its ring segment apart from its two pool
+       segments. The plan's change to the formal property is therefore
+       vacuous, and its new assertions run only in simulation, where no test
+       of the test plan places the two decisions in adjacent cycles.
+     - medium
+     - The pipeline model lets its ring claim one of its two pool segments with
+       lending on and checks that a ring frame and a queue never share it. The
+       one-bank ring configuration of the formal build is run. A directed
+       top-level test sweeps a broadcast request across the cycle of a
+       claimed-segment grant and across the cycle in which the last descriptor
+       is freed.
+     - Not fixed in this version.
