@@ -553,8 +553,9 @@ sees the 32 segments of a ring that is off.
        queue has drained past the segment. In the unchanged plan the same
        case costs multicast only the copies for port 9, counted as mc_drop,
        because a disabled destination accepts no reference (finding 33) and
-       the ring keeps its banks. A MAC that holds tready low, or a best-effort gate that
-       is closed for most of its cycle, stretches the hold the same way.
+       the ring keeps its banks. A MAC that holds tready low, or a
+       best-effort gate that is closed for most of its cycle, stretches the
+       hold the same way.
      - medium
      - A claimed segment is granted only to a queue whose egress is enabled,
        as a reference is accepted only by an enabled destination. A queue
