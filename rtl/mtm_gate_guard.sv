@@ -107,7 +107,7 @@ module mtm_gate_guard
   logic busy_over_lag;
   logic line_over_lag;
 
-  // the concatenations of wire_len and line_add stand for these products
+  // the concatenations of span_len and line_add stand for these products
   if ((ByteNs != (1 << ByteShift)) ||
       (((1 << (SpanW + LineLowShift)) + (1 << LineLowShift)) !=
        (ByteNs * ((1 << RateShift) + 1) * (1 << (LineFracW - RateShift))))) begin : g_scale_check
@@ -130,6 +130,11 @@ module mtm_gate_guard
       return RoomFar;
     end
     return room_t'(diff);
+  endfunction
+
+  // wire time of a byte span
+  function automatic close_t span_len(span_t span);
+    return close_t'({span, ByteShift'(0)});
   endfunction
 
   // gate state on its way to the gate time
@@ -242,12 +247,12 @@ module mtm_gate_guard
   // unchanged, an ordinary cycle drains it by the advance. It saturates at BusyFar.
   assign wire_step = tb_i.mark[TapGate] && tb_i.valid[TapPrev];
   assign tx_span = span_t'(tx_start_i.len_bytes) + span_t'(OverheadBytes);
-  assign wire_len = tx_start_i.valid ? close_t'({tx_span, ByteShift'(0)}) : '0;
+  assign wire_len = tx_start_i.valid ? span_len(tx_span) : '0;
   assign wire_delta = $signed({1'b0, wire_len}) - $signed((CloseW + 1)'(advance_q));
 
   // bytes that a cut-through frame reserved but did not send leave both counts at its last beat
   assign trim_span = tx_start_i.trim ? span_t'(tx_start_i.trim_bytes) : '0;
-  assign trim_len = close_t'({trim_span, ByteShift'(0)});
+  assign trim_len = span_len(trim_span);
   assign busy_base = (busy_q > busy_t'(trim_len)) ? busy_q - busy_t'(trim_len) : '0;
 
   assign busy_carry = {1'b0, busy_base} + (BusyW + 1)'(wire_len);
