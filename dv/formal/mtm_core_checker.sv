@@ -2,6 +2,7 @@
 
 module mtm_core_checker
   import mtm_pkg::*;
+  import mtm_check_pkg::*;
 #(
     parameter int unsigned GrantBound = NumContexts * (MaxFrameWords + 1)
 ) (
@@ -33,10 +34,6 @@ module mtm_core_checker
   localparam int unsigned WaitW = $clog2(GrantBound + 2);
   localparam int unsigned ReadLatency = 2;
 
-  function automatic logic pool_bank(bank_t bank);
-    return int'(bank) >= NumFixedBanks;
-  endfunction
-
   function automatic logic ring_bank(bank_t bank);
     return int'(bank) >= NumBanks - int'(ring_banks(ring_size_i));
   endfunction
@@ -44,10 +41,6 @@ module mtm_core_checker
   // pool bank of a segment that a queue can hold
   function automatic logic seg_bank(bank_t bank);
     return pool_bank(bank) && !ring_bank(bank);
-  endfunction
-
-  function automatic seg_t seg_of_bank(bank_t bank);
-    return seg_t'((int'(bank) - NumFixedBanks) >> FixedShift);
   endfunction
 
   function automatic logic bank_of_class(bank_t bank, class_e cls);
@@ -198,9 +191,8 @@ module mtm_core_checker
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     // words are neither lost nor duplicated
     `MTM_ASSERT(WriteOnFreeWord,
-                (wr_cmd_i[p].en && !wr_req_i[p].rewrite |->
-                 !held_q[wr_cmd_i[p].bank][wr_cmd_i[p].row]) and
-                (ref_wr_cmd_i[p].en |-> !held_q[ref_wr_cmd_i[p].bank][ref_wr_cmd_i[p].row]))
+                wr_cmd_i[p].en && !wr_req_i[p].rewrite |->
+                !held_q[wr_cmd_i[p].bank][wr_cmd_i[p].row])
     `MTM_ASSERT(RewriteOnHeldHeader,
                 wr_cmd_i[p].en && wr_req_i[p].rewrite |-> held_q[wr_cmd_i[p].bank][wr_cmd_i[p].row])
     `MTM_ASSERT(ReadHeldWord, rd_cmd_i[p].en |-> held_q[rd_cmd_i[p].bank][rd_cmd_i[p].row])
@@ -212,34 +204,44 @@ module mtm_core_checker
     `MTM_ASSERT(WriteOwnClassBank,
                 wr_cmd_i[p].en && !pool_bank(wr_cmd_i[p].bank) |->
                 bank_of_class(wr_cmd_i[p].bank, wr_req_i[p].cls))
-    // ring banks take best-effort frames of any port, and a reference lies in its queue's banks
+    // ring banks take best-effort frames of any port
     `MTM_ASSERT(WriteOwnSegment,
-                (wr_cmd_i[p].en && pool_bank(wr_cmd_i[p].bank) |->
-                 wr_req_i[p].cls == ClassBestEffort && (ring_bank(wr_cmd_i[p].bank) ||
-                 (seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] &&
-                  seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p]))) and
-                (ref_wr_cmd_i[p].en |->
-                 (seg_bank(ref_wr_cmd_i[p].bank) &&
-                  seg_held_q[seg_of_bank(ref_wr_cmd_i[p].bank)] &&
-                  seg_owner_q[seg_of_bank(ref_wr_cmd_i[p].bank)] == port_t'(p)) ||
-                 bank_of_class(ref_wr_cmd_i[p].bank, ClassBestEffort) &&
-                 (int'(ref_wr_cmd_i[p].bank) >> FixedShift) == p))
+                wr_cmd_i[p].en && pool_bank(wr_cmd_i[p].bank) |->
+                wr_req_i[p].cls == ClassBestEffort && (ring_bank(wr_cmd_i[p].bank) ||
+                (seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] &&
+                 seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p])))
     `MTM_ASSERT(ReadOwnSegment,
                 rd_cmd_i[p].en && seg_bank(rd_cmd_i[p].bank) |->
                 seg_held_q[seg_of_bank(rd_cmd_i[p].bank)] &&
                 seg_owner_q[seg_of_bank(rd_cmd_i[p].bank)] == port_t'(p))
+
+    // multicast references, written by the reserve into the best-effort queue of port p
+    `MTM_ASSERT(RefWriteOnFreeWord,
+                ref_wr_cmd_i[p].en |-> !held_q[ref_wr_cmd_i[p].bank][ref_wr_cmd_i[p].row])
+    `MTM_ASSERT(RefWriteOwnQueue,
+                ref_wr_cmd_i[p].en |->
+                (seg_bank(ref_wr_cmd_i[p].bank) &&
+                 seg_held_q[seg_of_bank(ref_wr_cmd_i[p].bank)] &&
+                 seg_owner_q[seg_of_bank(ref_wr_cmd_i[p].bank)] == port_t'(p)) ||
+                (bank_of_class(ref_wr_cmd_i[p].bank, ClassBestEffort) &&
+                 (int'(ref_wr_cmd_i[p].bank) >> FixedShift) == p))
+
     for (genvar o = 0; o < NumPorts; o++) begin : g_pair
       `MTM_ASSERT(NoWriteOnReadBank,
-                  (wr_cmd_i[p].en && rd_cmd_i[o].en |-> wr_cmd_i[p].bank != rd_cmd_i[o].bank) and
-                  (ref_wr_cmd_i[p].en && rd_cmd_i[o].en |->
-                   ref_wr_cmd_i[p].bank != rd_cmd_i[o].bank))
-      `MTM_ASSERT(OneWritePerBank,
-                  (o > p && wr_cmd_i[p].en && wr_cmd_i[o].en |->
-                   wr_cmd_i[p].bank != wr_cmd_i[o].bank) and
-                  (o > p && ref_wr_cmd_i[p].en && ref_wr_cmd_i[o].en |->
-                   ref_wr_cmd_i[p].bank != ref_wr_cmd_i[o].bank) and
-                  (wr_cmd_i[p].en && ref_wr_cmd_i[o].en |->
-                   wr_cmd_i[p].bank != ref_wr_cmd_i[o].bank))
+                  wr_cmd_i[p].en && rd_cmd_i[o].en |-> wr_cmd_i[p].bank != rd_cmd_i[o].bank)
+      `MTM_ASSERT(RefNoWriteOnReadBank,
+                  ref_wr_cmd_i[p].en && rd_cmd_i[o].en |->
+                  ref_wr_cmd_i[p].bank != rd_cmd_i[o].bank)
+      `MTM_ASSERT(RefOneWritePerBank,
+                  ref_wr_cmd_i[p].en && wr_cmd_i[o].en |-> ref_wr_cmd_i[p].bank != wr_cmd_i[o].bank)
+      if (o > p) begin : g_later
+        `MTM_ASSERT(OneWritePerBank,
+                    wr_cmd_i[p].en && wr_cmd_i[o].en |-> wr_cmd_i[p].bank != wr_cmd_i[o].bank)
+        // two references meet on a bank only if one lies outside its queue
+        `MTM_ASSERT(RefOneWritePerBank,
+                    ref_wr_cmd_i[p].en && ref_wr_cmd_i[o].en |->
+                    ref_wr_cmd_i[p].bank != ref_wr_cmd_i[o].bank)
+      end
     end
 
     // A segment is released only by its holder and with every word read. A segment that held a

@@ -1,0 +1,14 @@
+package mtm_check_pkg;
+  import mtm_pkg::*;
+
+  // bank geometry shared by the proofs and the top-level checker
+
+  function automatic logic pool_bank(bank_t bank);
+    return int'(bank) >= NumFixedBanks;
+  endfunction
+
+  function automatic seg_t seg_of_bank(bank_t bank);
+    return seg_t'((int'(bank) - NumFixedBanks) >> FixedShift);
+  endfunction
+
+endpackage
