@@ -1385,6 +1385,15 @@ of read-only registers complete normally.
 A STREAM write with the enable bit set and a maximum length outside 64 to 1522
 returns PSLVERR. A disabled stream may hold any length.
 
+A write to ``INGRESS_EN``, ``EGRESS_EN`` or a STREAM entry whose access phase
+is in cycle W is in force from cycle W + 1. An ingress applies the
+``INGRESS_EN`` and STREAM values of the cycle of a frame's first beat. An
+egress decides a frame start in the cycle before it presents the frame's first
+beat, with the ``EGRESS_EN`` value of that cycle, for both classes. After a
+write that clears bit p in cycle W, egress p can still present a first beat in
+cycle W + 1 and presents none from cycle W + 2 on. A frame that has started
+completes.
+
 A ``POOL_CFG`` write with any of bits [15:10] set, which would be a threshold
 above 1023, returns PSLVERR and changes nothing. A threshold of 0 is accepted
 and puts every best-effort queue that holds at least one word above its
@@ -1469,8 +1478,44 @@ change needs every multicast frame to have left every egress.
 frame_in counts frames accepted by a reservation and frame_out counts frames
 sent with ``tlast``. mc_drop counts the multicast frames that dropped the port
 as a destination. Counters are 32 bits wide and saturate. Any write to a
-counter clears it. When a clear and an increment meet in one cycle the counter
-becomes 0 and that event is not counted.
+counter clears it.
+
+Every counted event has a count cycle c, the cycle in which it increments its
+counter. A counter read whose setup phase is in cycle c + 1 or later includes
+the event, and an earlier read does not. A counter write whose access phase is
+in cycle W sets the counter to 0 at the end of cycle W. An event whose count
+cycle is W is therefore lost, and an event whose count cycle is W + 1 or later
+is counted after the clear. An ingress counter takes one event per cycle, so a
+second event for the same counter in one cycle has the next cycle as its count
+cycle, and so on. The count cycle of a lone event is given in the table below,
+where t is the cycle of the named beat on the port's stream. The other events
+(frame_in, be_full, pool_full, ring_drop, sched_full at reservation, the
+truncated, runt, bad_tkeep and fcs_error counts of scheduled frames, too_long,
+ct_skipped and mc_drop) are counted in the cycle after the reservation
+pipeline or the egress decides them, which is not tied to a port event.
+
+.. list-table:: Count cycles
+   :header-rows: 1
+
+   * - Counter
+     - Event
+     - Count cycle
+   * - reset_discard
+     - ingress beat with ``tlast`` in cycle t
+     - t + 1
+   * - bad_dest, bad_stream
+     - first ingress beat in cycle t
+     - t + 1
+   * - sched_full
+     - first ingress beat in cycle t of a scheduled frame that finds its
+       port's previous frame waiting
+     - t + 1
+   * - staging_full, oversize, runt, bad_tkeep, fcs_error
+     - ingress beat with ``tlast`` in cycle t of a best-effort frame
+     - t + 2
+   * - frame_out, ct_errored
+     - egress beat with ``tlast`` first presented in cycle t
+     - t
 
 Watermarks
 ^^^^^^^^^^
@@ -1516,8 +1561,11 @@ Same-cycle outcomes
    * - watermark write and a watermark update
      - the write wins, and the watermark restarts from the value of the cycle
        before the write completes
-   * - STREAM, ``INGRESS_EN`` or ``EGRESS_EN`` write and a first beat
+   * - STREAM or ``INGRESS_EN`` write and a first ingress beat
      - the first beat uses the value before the write
+   * - ``EGRESS_EN`` write and a frame start decided in the cycle of its
+       access phase
+     - the start uses the value before the write
    * - best-effort and scheduled acceptance on one port
      - both are counted in frame_in
    * - errored scheduled frame that also underruns
