@@ -19,8 +19,10 @@ formal-faults:
 
 # each one-line fault of dv/formal/checker_faults.txt must fire its checker assertion in a
 # top-level test, outside CI (CHECKER_COMMIT takes the RTL and testbench from a commit,
-# CHECKER_FAULTS names the rows to run, CHECKER_JOBS sets the compile jobs)
+# CHECKER_FAULTS names the rows to run in that order, CHECKER_JOBS sets the compile jobs and
+# CHECKER_PARALLEL the rows built at once)
 checker-faults:
 	@mkdir -p $(FORMAL_DIR)
 	python3 dv/formal/run_faults.py --checker --jobs $(or $(CHECKER_JOBS),2) \
+	  --parallel $(or $(CHECKER_PARALLEL),1) \
 	  $(if $(CHECKER_COMMIT),--commit $(CHECKER_COMMIT)) $(FORMAL_DIR)/checker $(CHECKER_FAULTS)

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each one-line fault to a copy of the RTL and expect its proof or checker assertion to fail."""
 import argparse
+import concurrent.futures
 import filecmp
 import os
 import re
@@ -166,15 +167,53 @@ def test_table(source):
     return tests
 
 
+SOURCE_PARTS = ("rtl", "dv/tb", "dv/formal", "dv/tests")
+# files that take no part in a build
+NOT_BUILT = {".py", ".txt", ".rst", ".md", ".sby", ".mk"}
+
+
+def built_files(root):
+    return sorted(path.relative_to(root) for part in SOURCE_PARTS for path in (root / part).rglob("*")
+                  if path.is_file() and path.suffix not in NOT_BUILT)
+
+
+def same_source(source, work):
+    """True when work holds the same files for a build as source."""
+    if not work.is_dir():
+        return False
+    ours = built_files(source)
+    if ours != built_files(work):
+        return False
+    return all(filecmp.cmp(source / name, work / name, shallow=False) for name in ours)
+
+
 def copy_source(source, work):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    shutil.copytree(source / "rtl", work / "rtl")
-    for part in ("tb", "formal", "tests"):
-        shutil.copytree(source / "dv" / part, work / "dv" / part)
+    for part in SOURCE_PARTS:
+        shutil.copytree(source / part, work / part)
 
 
-def run_checker(out, only, commit, jobs):
+def run_row(out, source, row, tests, builds, jobs):
+    """Plant one row's line in its own copy, build, run its test; return (caught, report)."""
+    name, prop, test, path, old, new = row
+    build, plusargs = tests[test]
+    work = out / f"checker_{name}"
+    copy_source(source, work)
+    if not apply_fault(work, path, old, new):
+        return False, f"{name}: line not found once in {path}"
+    binary = verilate(work, build, out / f"checker_{name}.build.log", jobs, reuse=builds[build])
+    if binary is None:
+        return False, f"{name}: build failed, see {out / f'checker_{name}.build.log'}"
+    result = simulate(work, binary, test, plusargs + FAULT_PLUSARGS, out / f"checker_{name}.log",
+                      stop_on=prop)
+    shutil.rmtree(work / f"obj_{build}", ignore_errors=True)
+    fired = f"fires {prop} at {result['seen']}" if result["seen"] else f"NOT CAUGHT by {prop}"
+    return bool(result["seen"]), (f"{name}: {test} {fired} (first checker assertion "
+                                  f"{result['first_checker']}, first assertion {result['first']})")
+
+
+def run_checker(out, only, commit, jobs, parallel):
     out.mkdir(parents=True, exist_ok=True)
     source = ROOT
     if commit:
@@ -184,55 +223,56 @@ def run_checker(out, only, commit, jobs):
         archive = subprocess.run(["git", "-C", str(ROOT), "archive", commit, "rtl", "dv"],
                                  stdout=subprocess.PIPE, check=True)
         subprocess.run(["tar", "-x", "-C", str(source)], input=archive.stdout, check=True)
-    rows = [row for row in read_rows(HERE / "checker_faults.txt") if not only or row[0] in only]
+    table = {row[0]: row for row in read_rows(source / "dv" / "formal" / "checker_faults.txt")}
+    for name in only:
+        if name not in table:
+            print(f"{name}: no such row in checker_faults.txt", flush=True)
+            return 1
+    # named rows run in the order given, so the rows of interest can go first
+    rows = [table[name] for name in only] if only else list(table.values())
     tests = test_table(source)
     for row in rows:
         if row[2] not in tests:
-            print(f"{row[0]}: test {row[2]} is not in the test lists")
+            print(f"{row[0]}: test {row[2]} is not in the test lists", flush=True)
             return 1
 
-    # unfaulted build of each needed build, and its tests must pass with a silent checker
+    # Unfaulted build of each needed build, and its tests must pass with a silent checker. A
+    # base copy equal to the source keeps its build.
     base = out / "checker_base"
-    copy_source(source, base)
+    reuse_base = same_source(source, base)
+    if not reuse_base:
+        copy_source(source, base)
     builds = {}
     ok = True
     for build in sorted({tests[row[2]][0] for row in rows}):
+        if reuse_base and (base / f"obj_{build}" / "sim").is_file():
+            print(f"base {build}: build of an equal copy reused", flush=True)
+            builds[build] = base / f"obj_{build}"
+            continue
         binary = verilate(base, build, out / f"checker_base_{build}.build.log", jobs)
         if binary is None:
-            print(f"base {build}: build failed, see {out / f'checker_base_{build}.build.log'}")
+            print(f"base {build}: build failed, see {out / f'checker_base_{build}.build.log'}",
+                  flush=True)
             return 1
         builds[build] = base / f"obj_{build}"
-    for test in sorted({row[2] for row in rows}):
+
+    def run_base(test):
         build, plusargs = tests[test]
         result = simulate(base, builds[build] / "sim", test, plusargs + FAULT_PLUSARGS,
                           out / f"checker_base_{test}.log")
         clean = result["passed"] and result["first"] is None and result["rc"] == 0
-        ok &= clean
-        print(f"base {test}: {'passes, checker silent' if clean else 'FAILS'}"
-              f"{'' if result['first'] is None else ', first assertion ' + result['first']}")
+        return clean, (f"base {test}: {'passes, checker silent' if clean else 'FAILS'}"
+                       f"{'' if result['first'] is None else ', first assertion ' + result['first']}")
 
-    # one copy and build per fault
-    for name, prop, test, path, old, new in rows:
-        build, plusargs = tests[test]
-        work = out / f"checker_{name}"
-        copy_source(source, work)
-        if not apply_fault(work, path, old, new):
-            print(f"{name}: line not found once in {path}")
-            ok = False
-            continue
-        binary = verilate(work, build, out / f"checker_{name}.build.log", jobs,
-                          reuse=builds[build])
-        if binary is None:
-            print(f"{name}: build failed, see {out / f'checker_{name}.build.log'}")
-            ok = False
-            continue
-        result = simulate(work, binary, test, plusargs + FAULT_PLUSARGS,
-                          out / f"checker_{name}.log", stop_on=prop)
-        ok &= bool(result["seen"])
-        print(f"{name}: {test} "
-              f"{'fires ' + prop + ' at ' + result['seen'] if result['seen'] else 'NOT CAUGHT by ' + prop}"
-              f" (first checker assertion {result['first_checker']}, first assertion {result['first']})")
-        shutil.rmtree(work / f"obj_{build}", ignore_errors=True)
+    # the unfaulted tests, then one copy and build per fault, parallel runs sharing the jobs
+    row_jobs = max(1, jobs // parallel)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        done = [pool.submit(run_base, test) for test in sorted({row[2] for row in rows})]
+        done += [pool.submit(run_row, out, source, row, tests, builds, row_jobs) for row in rows]
+        for future in concurrent.futures.as_completed(done):
+            caught, report = future.result()
+            ok &= caught
+            print(report, flush=True)
     return 0 if ok else 1
 
 
@@ -243,11 +283,12 @@ def main():
     parser.add_argument("--checker", action="store_true",
                         help="top-level tests against the checker faults")
     parser.add_argument("--commit", help="take rtl/ and dv/ from this commit instead of the tree")
-    parser.add_argument("--jobs", type=int, default=2, help="compile jobs of a checker build")
+    parser.add_argument("--jobs", type=int, default=2, help="compile jobs of the checker builds")
+    parser.add_argument("--parallel", type=int, default=1, help="checker rows built at once")
     opts = parser.parse_args()
     out = opts.out.resolve()
     if opts.checker:
-        return run_checker(out, opts.names, opts.commit, opts.jobs)
+        return run_checker(out, opts.names, opts.commit, opts.jobs, opts.parallel)
     return run_proofs(out, opts.names)
 
 
