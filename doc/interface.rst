@@ -283,8 +283,8 @@ segments of F banks, numbered from 0, and segment s holds banks
 ``N * 2 * F + s * F`` to ``N * 2 * F + s * F + F - 1``. A pool segment has the
 shape of a fixed segment: its word k lies in bank ``N * 2 * F + s * F + k mod F``
 at row ``k div F``. The large build has 32 pool segments, the small build 16
-and the formal build 2. The segments that the multicast ring claims are never
-granted (see Multicast ring).
+and the formal build 2. The segments that the multicast ring claims are
+granted only while the ring holds no frame (see Multicast ring).
 
 Only best-effort queues use the pool. A best-effort queue holds its fixed
 segment and any number of pool segments. Each pool segment is held by at most
@@ -486,8 +486,13 @@ the formal build).
 Ring bank j (j from 0 to R - 1) is bank ``NumBanks - R + j``. The ring
 therefore claims the R/F pool segments with the highest numbers, segments
 ``NumPoolSegs - R/F`` to ``NumPoolSegs - 1`` (24 to 31 in the large build with
-R = N). A claimed segment is never granted to a queue, so detours use only the
-remaining segments, and it returns to the pool only when R changes.
+R = N). While a descriptor is in use, a claimed segment is never granted to a
+queue. While no descriptor is in use, the ring lends its claimed segments to
+the pool, and a decision may grant them like any other free segment. Because
+the free segment with the lowest number is granted first, a claimed segment is
+granted only when every other segment is held. A lent segment is released by
+the rules of Release of pool segments, and the ring takes no frame while a
+queue holds it.
 
 The ring counts words in a ring vpos modulo 2 x N x 512: 2\ :sup:`14` in the
 large build, 2\ :sup:`13` in the small build and 2\ :sup:`5` in the formal
@@ -527,8 +532,10 @@ cycle, and a frame is never freed before an older one, so a destination that
 does not drain holds back the release of every newer ring frame.
 
 A multicast frame of W words has room in the ring when R is not 0, fewer
-descriptors than the table holds are in use, and W is at most RingWords minus
-the ring occupancy.
+descriptors than the table holds are in use, no queue holds a segment that the
+ring claims, and W is at most RingWords minus the ring occupancy. A segment
+counts as held in the cycles from the one after its grant up to and including
+the cycle of its release.
 
 Reference word
 """"""""""""""
@@ -1403,14 +1410,14 @@ cycle y + 1.
 
 A write of the SIZE in force is accepted and changes nothing. Any other SIZE is
 taken only when, in cycle y, no descriptor is in use and every segment that the
-new size claims is in the ring or held by no queue. A segment released in cycle
-y still counts as held. Otherwise the write returns PSLVERR and changes
+new size claims is held by no queue. A segment released in cycle y still
+counts as held. Otherwise the write returns PSLVERR and changes
 nothing. A new size is in force from cycle y + 1, for decisions and for ring
 reads, and the segments it gives back to the pool are free for decisions from
 that cycle.
 
 ``RING_STATUS.CHANGE`` is 1 when no descriptor is in use and every segment
-that a ring of N banks claims is in the ring or held by no queue, so a write
+that a ring of N banks claims is held by no queue, so a write
 of any SIZE would be taken if traffic changed nothing before it is decided.
 ``RING_STATUS.EMPTY`` is 1 when no descriptor is in use. A ``RING_STATUS``
 read returns the value of the cycle before its setup phase. Because a

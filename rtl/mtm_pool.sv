@@ -77,6 +77,8 @@ module mtm_pool
   logic                          size_decide;
   logic                          size_ok;
   logic                          claim_free;
+  logic                          ring_holds;
+  logic                          lent;
 
   // segments the ring holds now, and those a ring of N banks would hold
   always_comb begin
@@ -86,12 +88,17 @@ module mtm_pool
     end
   end
 
-  // lowest free segment outside the ring
+  // An empty ring lends its segments to the queues. They have the highest numbers, so they are
+  // granted only once every other segment is held.
+  assign ring_holds = descs_q != '0;
+  assign lent = (owned_q & claimed) != '0;
+
+  // lowest free segment
   always_comb begin
     free_found = 1'b0;
     free_seg   = '0;
     for (int unsigned s = 0; s < NumPoolSegs; s++) begin
-      if (!free_found && !owned_q[s] && !claimed[s]) begin
+      if (!free_found && !owned_q[s] && !(claimed[s] && ring_holds)) begin
         free_found = 1'b1;
         free_seg   = seg_t'(s);
       end
@@ -184,9 +191,9 @@ module mtm_pool
   assign held_o = held_q;
   assign status_o.in_use = in_use_q;
 
-  // ring room
+  // ring room, none while a queue holds a lent segment
   assign occupancy = ring_rsv_q - ring_release_q;
-  assign room = ring_vpos_t'(ring_words(size_q)) - occupancy;
+  assign room = lent ? '0 : ring_vpos_t'(ring_words(size_q)) - occupancy;
 
   // oldest frame, freed once no destination is left in its bitmap
   always_comb begin
@@ -315,14 +322,15 @@ module mtm_pool
   `MTM_ASSERT_KNOWN(FreeKnown, {free_valid_o, free_seg_o})
   `MTM_ASSERT_KNOWN(GrantKnown, grant_i)
   `MTM_ASSERT(GrantFree, grant_i |-> free_valid_o && !owned_q[free_seg_o])
-  `MTM_ASSERT(GrantOutsideRing, grant_i |-> !claimed[free_seg_o])
+  `MTM_ASSERT(GrantOutsideRing, grant_i && claimed[free_seg_o] |-> !ring_holds)
   `MTM_ASSERT(GrantNotReleased, grant_i |-> !released[free_seg_o])
   `MTM_ASSERT(LinkOwned, link_set_i |-> owned_q[link_seg_i] && owner_q[link_seg_i] == grant_port_i)
   `MTM_ASSERT(LinkOnce, link_set_i |-> !link_q[link_seg_i].set && link_i.set)
   `MTM_ASSERT(LinkNotReleased, link_set_i |-> !released[link_seg_i])
   `MTM_ASSERT(ReturnNotGranted, link_set_i && !link_i.ret |-> grant_i && link_i.next == free_seg_o)
   `MTM_ASSERT(InUseMatches, status_o.in_use == seg_count_t'($countones(owned_q)))
-  `MTM_ASSERT(RingSegmentsUnowned, (owned_q & claimed) == '0)
+  `MTM_ASSERT(RingSegmentsUnowned, ring_holds |-> !lent)
+  `MTM_ASSERT(AllocNotLent, ring_alloc_i.valid |-> !lent && !grant_i)
 
   // ring checks
   `MTM_ASSERT_KNOWN(RingAllocKnown, ring_alloc_i.valid)
@@ -389,5 +397,6 @@ module mtm_pool
   `MTM_COVER(RingFrameFreed, ring_free)
   `MTM_COVER(SizeRefused, ring_size_rsp_o.error)
   `MTM_COVER(ReferenceReturn, |ref_return_i)
+  `MTM_COVER(SegmentLent, grant_i && claimed[free_seg_o])
 
 endmodule

@@ -115,6 +115,8 @@ module tb_mtm_pool;
   int n_ring_full;
   int n_desc_full;
   int n_claim_grant;
+  int n_lent;
+  int n_lent_refused;
   int n_last_bit;
 
   function automatic int banks_of(ring_size_e size);
@@ -133,7 +135,14 @@ module tb_mtm_pool;
     return (rsv_m - release_m + VposRange) % VposRange;
   endfunction
 
+  // a claimed segment held by a queue, lent while the ring was empty
+  function automatic bit lent_m();
+    for (int s = 0; s < S; s++) if (claims(size_m, s) && owner_m[s] >= 0) return 1;
+    return 0;
+  endfunction
+
   function automatic int room_m();
+    if (lent_m()) return 0;
     return banks_of(size_m) * BankWords - occupancy_m();
   endfunction
 
@@ -155,7 +164,7 @@ module tb_mtm_pool;
   endfunction
 
   function automatic int lowest_free();
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !claims(size_m, s)) return s;
+    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !(claims(size_m, s) && live_m != 0)) return s;
     return -1;
   endfunction
 
@@ -260,6 +269,7 @@ module tb_mtm_pool;
     if (ring_decision) begin
       int words = $urandom_range(1, max_words);
       if (room_m() < words) n_ring_full++;
+      if (lent_m()) n_lent_refused++;
       if (live_m == D) n_desc_full++;
       if (size_m != RingOff && live_m < D && words <= room_m()) begin
         ring_alloc.valid = 1'b1;
@@ -411,6 +421,7 @@ module tb_mtm_pool;
       held_m[port]++;
       n_grant++;
       if (claims(RingFull, lowest)) n_claim_grant++;
+      if (claims(size_m, lowest)) n_lent++;
     end
 
     check_m = take_m;
@@ -466,6 +477,7 @@ module tb_mtm_pool;
     // phases that fill, hold and drain the pool and the ring, and change the ring size
     for (int phase = 0; phase < Cycles / 1000; phase++) begin
       case (phase % 8)
+        0: phase_cycles(1000, 100, 0, 90, 0, 60, 0);
         1: phase_cycles(1000, 100, 0, 90, 30, 5, 0);
         3: phase_cycles(1000, 50, 40, 90, 20, 40, 0);
         5: phase_cycles(1000, 0, 60, 50, 0, 60, 20);
@@ -486,6 +498,8 @@ module tb_mtm_pool;
              n_size_ok, n_size_change, n_size_refused, n_ring_full, n_desc_full);
     $display("grants of segments a full ring claims %0d, oldest frame held by port %0d alone %0d",
              n_claim_grant, N - 1, n_last_bit);
+    $display("grants of segments the ring lends %0d, ring frames refused while lent %0d", n_lent,
+             n_lent_refused);
     if (!(n_grant > 10000 && n_link_next > 1000 && n_link_return > 1000 && n_idle_free > 1000 &&
           n_multi_release > 1000 && n_full > 1000))
       fail("coverage");
@@ -493,6 +507,7 @@ module tb_mtm_pool;
           n_size_refused > 20 && n_ring_full > 100 && n_desc_full > 100 && n_claim_grant > 10 &&
           n_last_bit > 100))
       fail("ring coverage");
+    if (!(n_lent > 100 && n_lent_refused > 100)) fail("lending coverage");
     $display("PASS");
     $finish;
   end

@@ -354,6 +354,8 @@ module tb_mtm_reserve;
   int                             n_ring_writes;
   int                             n_desc_full;
   int                             n_ring_full;
+  int                             n_lent_drop;
+  int                             n_lent;
   int                             n_size_ok;
   int                             n_size_error;
   int                             n_hold_cycles;
@@ -400,8 +402,14 @@ module tb_mtm_reserve;
     return seg >= S - ring_bank_count(size) / FixedBanks;
   endfunction
 
+  // a claimed segment held by a queue, lent while the ring was empty
+  function automatic bit ring_lent();
+    for (int s = 0; s < S; s++) if (seg_claimed(ring_size_m, s) && owner_m[s] >= 0) return 1;
+    return 0;
+  endfunction
+
   function automatic int ring_room_m();
-    if (ring_size_m == RingOff) return 0;
+    if (ring_size_m == RingOff || ring_lent()) return 0;
     return ring_word_count(ring_size_m) - ring_distance(ring_rel_m, ring_rsv_m);
   endfunction
 
@@ -485,20 +493,19 @@ module tb_mtm_reserve;
     return -1;
   endfunction
 
+  // the segments of an empty ring are granted too, the lowest number first
+  function automatic bit grantable(int s);
+    return owner_m[s] < 0 && !(seg_claimed(ring_size_m, s) && desc_count_m != 0);
+  endfunction
+
   function automatic int lowest_free();
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !seg_claimed(ring_size_m, s)) return s;
+    for (int s = 0; s < S; s++) if (grantable(s)) return s;
     return -1;
   endfunction
 
   function automatic int free_count();
     int count = 0;
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !seg_claimed(ring_size_m, s)) count++;
-    return count;
-  endfunction
-
-  function automatic int unclaimed_count();
-    int count = 0;
-    for (int s = 0; s < S; s++) if (!seg_claimed(ring_size_m, s)) count++;
+    for (int s = 0; s < S; s++) if (grantable(s)) count++;
     return count;
   endfunction
 
@@ -895,6 +902,7 @@ module tb_mtm_reserve;
         owner_m[free_seg] = q;
         link_m[free_seg]  = '0;
         held_m[q]++;
+        if (seg_claimed(ring_size_m, free_seg)) n_lent++;
         queue_m[q].in_pool = 1;
         queue_m[q].seg = free_seg;
         queue_m[q].offset = words;
@@ -930,6 +938,7 @@ module tb_mtm_reserve;
           owner_m[free_seg] = q;
           link_m[free_seg] = '0;
           held_m[q]++;
+          if (seg_claimed(ring_size_m, free_seg)) n_lent++;
           queue_m[q].seg = free_seg;
           queue_m[q].offset = rest;
           if (rest == SegWords) seg_end = free_seg;
@@ -989,6 +998,7 @@ module tb_mtm_reserve;
       status = RsvRingDrop;
       n_ring_drop++;
       if (desc_count_m == NumDescs) n_desc_full++;
+      else if (ring_lent()) n_lent_drop++;
       else n_ring_full++;
       expect_that(!ring_alloc.valid && ref_return == '0, "ring full, nothing allocated");
       return;
@@ -1985,8 +1995,9 @@ module tb_mtm_reserve;
       guard++;
       expect_that(guard < 60, "pool full, pool did not fill");
     end
-    expect_that(pool_status.in_use == seg_count_t'(unclaimed_count()) && !pool_free_valid,
-                "pool full, in use");
+    expect_that(pool_status.in_use == seg_count_t'(S) && !pool_free_valid && ring_lent(),
+                "pool full, the empty ring lends its segments");
+    mc_expect(9, dests(0, 1), 20, RsvRingDrop, '0, "pool full, no ring room while lent");
     set_ring_size(RingFull, 0, "pool full, a full ring claims held segments");
     set_ring_size(RingHalf, 1, "pool full, the size in force");
     be_refused(4, probe, 40, RsvPoolFull, "pool full, detour without a free segment");
@@ -1998,9 +2009,19 @@ module tb_mtm_reserve;
     set_pool(1, 0);
     for (int k = 0; k < 4; k++) drain(11 + k);
     drain(probe);
-    expect_that(free_count() == unclaimed_count(), "pool full, every segment back");
+    expect_that(free_count() == S, "pool full, every segment back");
     set_ring_size(RingFull, 1, "pool full, full ring again");
-    expect_that(free_count() == S - N / FixedBanks, "pool full, a full ring claims N banks");
+
+    // a ring that holds a frame lends nothing
+    egress_stall[0] = 1;
+    mc_expect(9, dests(0, 1), 20, RsvOk, dests(0, 1), "pool full, ring frame stored");
+    expect_that(free_count() == S - N / FixedBanks && lowest_free() == 0,
+                "pool full, a full ring claims N banks");
+    egress_stall[0] = 0;
+    drain(0);
+    drain(1);
+    wait_ring_empty();
+    expect_that(free_count() == S, "pool full, ring empty again");
   endtask
 
   // 412 unread words in the pool segment and 650 in the fixed segment
@@ -2500,7 +2521,7 @@ module tb_mtm_reserve;
     end
     for (int q = 0; q < N; q++) drain(q);
     wait_ring_empty();
-    expect_that(free_count() == unclaimed_count(), "segments left held after the drain");
+    expect_that(free_count() == S, "segments left held after the drain");
 
     $display("cycles %0d checks %0d frames %0d", cycle, checks, n_frames);
     $display("collisions %0d read blocks %0d same-cycle queues %0d back-to-back %0d", n_collision,
@@ -2531,6 +2552,7 @@ module tb_mtm_reserve;
              n_ref_fixed, n_ref_segment, n_ref_return, n_ref_blocked, n_ref_collision);
     $display("ring: writes %0d collisions %0d no descriptor %0d no room %0d sizes %0d refused %0d",
              n_ring_writes, n_ring_collision, n_desc_full, n_ring_full, n_size_ok, n_size_error);
+    $display("lent segments: grants %0d multicast drops %0d", n_lent, n_lent_drop);
     expect_that(n_mc_ok > 200 && n_retry > 20 && n_mc_dest_dropped > 10 && n_dest_drop > 0,
                 "coverage, multicast");
     expect_that(
@@ -2538,6 +2560,7 @@ module tb_mtm_reserve;
         "coverage, references");
     expect_that(n_ring_collision > 10 && n_desc_full > 0 && n_ring_full > 0 && n_size_error > 0,
                 "coverage, ring");
+    expect_that(n_lent > 0 && n_lent_drop > 0, "coverage, lent segments");
     $display("PASS");
     $finish;
   end
