@@ -488,11 +488,20 @@ therefore claims the R/F pool segments with the highest numbers, segments
 ``NumPoolSegs - R/F`` to ``NumPoolSegs - 1`` (24 to 31 in the large build with
 R = N). While a descriptor is in use, a claimed segment is never granted to a
 queue. While no descriptor is in use, the ring lends its claimed segments to
-the pool, and a decision may grant them like any other free segment. Because
-the free segment with the lowest number is granted first, a claimed segment is
-granted only when every other segment is held. A lent segment is released by
-the rules of Release of pool segments, and the ring takes no frame while a
-queue holds it.
+the pool. A decision may then grant a claimed segment like any other free
+segment, but only to a queue whose bit in ``EGRESS_EN`` is set in the cycle of
+the decision. Because the free segment with the lowest number is granted
+first, a claimed segment is granted only when every other segment is held. A
+lent segment is released by the rules of Release of pool segments, and the
+ring takes no frame while a queue holds it (see Descriptors).
+
+A multicast frame that finds no room in the ring while a queue holds a lent
+segment stops the lending. From the cycle after its decision no claimed
+segment is granted until the ring next allocates a descriptor. Multicast
+frames are therefore refused only until the segments lent before the first
+refusal have been released. A queue that holds a lent segment and then stops
+draining (its egress disabled, its MAC stalled or its best-effort gate closed)
+keeps the ring refusing frames until it has read past the segment.
 
 The ring counts words in a ring vpos modulo 2 x N x 512: 2\ :sup:`14` in the
 large build, 2\ :sup:`13` in the small build and 2\ :sup:`5` in the formal
@@ -661,7 +670,8 @@ when the frontier stands at the segment end, and the egress then waits until
 it is set. A best-effort frame that is put back for a scheduled frame, or
 dropped as too long, may span two segments. The egress then resumes at the
 frame's header or at its end, in whichever segment holds that word. Scheduled
-queues never leave their fixed segment.
+queues never leave their fixed segment. A lent ring segment is read like any
+other pool segment, because the ring read rotation applies to ring frames only.
 
 The egress reports the release of each best-effort queue to the reserve and
 the pool. These outputs are registered and change in the same cycle as the
@@ -1242,7 +1252,8 @@ The counters are per ingress port unless marked egress.
      - frame dropped
      - be_full
    * - multicast frame while the ring is off, or without a free descriptor or
-       room in the ring
+       room in the ring, which includes every cycle in which a queue holds a
+       lent ring segment
      - frame dropped
      - ring_drop
    * - destination of a multicast frame that is disabled in ``EGRESS_EN``, at
@@ -1341,8 +1352,8 @@ of read-only registers complete normally.
      - POOL_STATUS
      - RO
      - 0
-     - [5:0] IN_USE, pool segments held by all queues, the ring's segments not
-       counted
+     - [5:0] IN_USE, pool segments held by all queues, lent ring segments
+       included
    * - 0x0018
      - POOL_WATERMARK
      - RW
@@ -1357,7 +1368,7 @@ of read-only registers complete normally.
      - RING_STATUS
      - RO
      - 0x0000_000E
-     - [1:0] SIZE in force, [2] CHANGE, [3] EMPTY
+     - [1:0] SIZE in force, [2] CHANGE, [3] EMPTY, [4] LENT
    * - 0x0024
      - RING_WATERMARK
      - RW
@@ -1410,16 +1421,19 @@ cycle y + 1.
 
 A write of the SIZE in force is accepted and changes nothing. Any other SIZE is
 taken only when, in cycle y, no descriptor is in use and every segment that the
-new size claims is held by no queue. A segment released in cycle y still
-counts as held. Otherwise the write returns PSLVERR and changes
+new size claims is in the ring or held by no queue. A lent segment that the
+new size still claims does not refuse the write, because the ring takes no
+frame until it is released. A segment released in cycle y still counts as
+held. Otherwise the write returns PSLVERR and changes
 nothing. A new size is in force from cycle y + 1, for decisions and for ring
 reads, and the segments it gives back to the pool are free for decisions from
 that cycle.
 
 ``RING_STATUS.CHANGE`` is 1 when no descriptor is in use and every segment
-that a ring of N banks claims is held by no queue, so a write
+that a ring of N banks claims is in the ring or held by no queue, so a write
 of any SIZE would be taken if traffic changed nothing before it is decided.
-``RING_STATUS.EMPTY`` is 1 when no descriptor is in use. A ``RING_STATUS``
+``RING_STATUS.EMPTY`` is 1 when no descriptor is in use. ``RING_STATUS.LENT``
+is 1 when a queue holds a segment that the ring in force claims. A ``RING_STATUS``
 read returns the value of the cycle before its setup phase. Because a
 descriptor stays in use until every destination has read its frame, a size
 change needs every multicast frame to have left every egress.
@@ -1543,6 +1557,12 @@ Same-cycle outcomes
    * - descriptor bit clear and allocation of the same index
      - cannot meet, because an index is allocated only after the ring has
        freed it
+   * - unicast decision in the cycle in which the ring frees its last
+       descriptor
+     - the decision uses the descriptors in use before the release, so it
+       grants no claimed segment
+   * - multicast decision in the cycle in which a lent segment is released
+     - the segment counts as held, so the frame finds no room in the ring
    * - ring release and a multicast decision in one cycle
      - the decision uses the release position and descriptors in use before
        the release

@@ -266,11 +266,12 @@ package mtm_pkg;
     logic error;
   } ring_size_rsp_t;
 
-  // ring frame allocated by a multicast decision
+  // ring frame allocated by a multicast decision, or refused for lack of room
   typedef struct packed {
     logic     valid;
     rsv_t     words;
     portmap_t dests;
+    logic     refused;
   } ring_alloc_t;
 
   // egress finished a ring frame
@@ -285,6 +286,7 @@ package mtm_pkg;
     logic        empty;
     ring_vpos_t  words;
     desc_count_t descs;
+    logic        lent;
   } ring_status_t;
 
   // ring bank offered to one egress in one cycle

@@ -79,6 +79,8 @@ module mtm_pool
   logic                          claim_free;
   logic                          ring_holds;
   logic                          lent;
+  logic                          lend_stop_d;
+  logic                          lend_stop_q;
 
   // segments the ring holds now, and those a ring of N banks would hold
   always_comb begin
@@ -89,16 +91,28 @@ module mtm_pool
   end
 
   // An empty ring lends its segments to the queues. They have the highest numbers, so they are
-  // granted only once every other segment is held.
+  // granted only once every other segment is held. A multicast frame refused while one is lent
+  // stops the lending until the ring takes its next frame, so multicast waits only for the
+  // segments already lent.
   assign ring_holds = descs_q != '0;
   assign lent = (owned_q & claimed) != '0;
+
+  always_comb begin
+    lend_stop_d = lend_stop_q;
+    if (ring_alloc_i.refused && lent) begin
+      lend_stop_d = 1'b1;
+    end
+    if (ring_alloc_i.valid) begin
+      lend_stop_d = 1'b0;
+    end
+  end
 
   // lowest free segment
   always_comb begin
     free_found = 1'b0;
     free_seg   = '0;
     for (int unsigned s = 0; s < NumPoolSegs; s++) begin
-      if (!free_found && !owned_q[s] && !(claimed[s] && ring_holds)) begin
+      if (!free_found && !owned_q[s] && !(claimed[s] && (ring_holds || lend_stop_q))) begin
         free_found = 1'b1;
         free_seg   = seg_t'(s);
       end
@@ -171,17 +185,19 @@ module mtm_pool
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owned_q  <= '0;
-      owner_q  <= '0;
-      link_q   <= '0;
-      held_q   <= '0;
-      in_use_q <= '0;
+      owned_q     <= '0;
+      owner_q     <= '0;
+      link_q      <= '0;
+      held_q      <= '0;
+      in_use_q    <= '0;
+      lend_stop_q <= 1'b0;
     end else begin
-      owned_q  <= owned_d;
-      owner_q  <= owner_d;
-      link_q   <= link_d;
-      held_q   <= held_d;
-      in_use_q <= in_use_d;
+      owned_q     <= owned_d;
+      owner_q     <= owner_d;
+      link_q      <= link_d;
+      held_q      <= held_d;
+      in_use_q    <= in_use_d;
+      lend_stop_q <= lend_stop_d;
     end
   end
 
@@ -237,11 +253,12 @@ module mtm_pool
     end
   end
 
-  // size change, decided when the reservation pipeline is empty
+  // size change, decided when the reservation pipeline is empty. A lent segment that the new
+  // size still claims does not block it, because the ring room keeps frames out until release.
   always_comb begin
     claim_free = 1'b1;
     for (int unsigned s = 0; s < NumPoolSegs; s++) begin
-      if (ring_claims(ring_size_req_i.size, seg_t'(s)) && owned_q[s]) begin
+      if (ring_claims(ring_size_req_i.size, seg_t'(s)) && !claimed[s] && owned_q[s]) begin
         claim_free = 1'b0;
       end
     end
@@ -313,16 +330,17 @@ module mtm_pool
   always_comb begin
     ring_status_o.size   = size_q;
     ring_status_o.empty  = descs_q == '0;
-    ring_status_o.change = (descs_q == '0) && ((owned_q & full_claim) == '0);
+    ring_status_o.change = (descs_q == '0) && ((owned_q & full_claim & ~claimed) == '0);
     ring_status_o.words  = occupancy;
     ring_status_o.descs  = descs_q;
+    ring_status_o.lent   = lent;
   end
 
   // assertions
   `MTM_ASSERT_KNOWN(FreeKnown, {free_valid_o, free_seg_o})
   `MTM_ASSERT_KNOWN(GrantKnown, grant_i)
   `MTM_ASSERT(GrantFree, grant_i |-> free_valid_o && !owned_q[free_seg_o])
-  `MTM_ASSERT(GrantOutsideRing, grant_i && claimed[free_seg_o] |-> !ring_holds)
+  `MTM_ASSERT(GrantOutsideRing, grant_i && claimed[free_seg_o] |-> !ring_holds && !lend_stop_q)
   `MTM_ASSERT(GrantNotReleased, grant_i |-> !released[free_seg_o])
   `MTM_ASSERT(LinkOwned, link_set_i |-> owned_q[link_seg_i] && owner_q[link_seg_i] == grant_port_i)
   `MTM_ASSERT(LinkOnce, link_set_i |-> !link_q[link_seg_i].set && link_i.set)
@@ -330,7 +348,7 @@ module mtm_pool
   `MTM_ASSERT(ReturnNotGranted, link_set_i && !link_i.ret |-> grant_i && link_i.next == free_seg_o)
   `MTM_ASSERT(InUseMatches, status_o.in_use == seg_count_t'($countones(owned_q)))
   `MTM_ASSERT(RingSegmentsUnowned, ring_holds |-> !lent)
-  `MTM_ASSERT(AllocNotLent, ring_alloc_i.valid |-> !lent && !grant_i)
+  `MTM_ASSERT(AllocNotLent, ring_alloc_i.valid |-> !lent && !grant_i && !ring_alloc_i.refused)
 
   // ring checks
   `MTM_ASSERT_KNOWN(RingAllocKnown, ring_alloc_i.valid)
@@ -398,5 +416,6 @@ module mtm_pool
   `MTM_COVER(SizeRefused, ring_size_rsp_o.error)
   `MTM_COVER(ReferenceReturn, |ref_return_i)
   `MTM_COVER(SegmentLent, grant_i && claimed[free_seg_o])
+  `MTM_COVER(LendingStopped, ring_alloc_i.refused && lent)
 
 endmodule

@@ -142,6 +142,8 @@ module mtm_reserve_be
   words_t                                       first_words;
   words_t                                       need;
   logic                                         want_pool;
+  logic                                         lend;
+  logic                                         seg_free;
   logic                                         take_pool;
   logic                                         fits_fixed;
   logic                                         ok;
@@ -299,7 +301,10 @@ module mtm_reserve_be
     need = words_t'(check_q.words) - first_words;
     want_pool = pool_cfg_i.enable && (target_above || need > words_t'(target_free)) &&
         (place.in_pool || target_records < record_count_t'(MaxDetours));
-    take_pool = want_pool && pool_free_valid_i;
+    // a segment of the empty ring goes only to a queue whose egress is enabled
+    lend = ring_claims(ring_size_i, pool_free_seg_i);
+    seg_free = pool_free_valid_i && (!lend || egress_en_i[check_q.target]);
+    take_pool = want_pool && seg_free;
     fits_fixed = need <= words_t'(target_free);
 
     ok = check_q.valid && check_q.unicast && (fits_seg || take_pool || fits_fixed);
@@ -482,7 +487,12 @@ module mtm_reserve_be
 
   assign rsv_busy_o = take_q.valid || check_q.valid;
   assign mc_drop_o = mc_drop_q;
-  assign ring_alloc_o = '{valid: mc_ok, words: check_q.words, dests: accepted};
+  assign ring_alloc_o = '{
+          valid: mc_ok,
+          words: check_q.words,
+          dests: accepted,
+          refused: check_q.valid && check_q.multicast && ring_on && !ring_fits
+      };
   for (genvar q = 0; q < NumPorts; q++) begin : gen_ref_return
     assign ref_return_o[q] = mc_ok && accepted[q] && ref_to_return[q];
     assign ref_return_seg_o[q] = place_q[q].seg;
@@ -492,6 +502,7 @@ module mtm_reserve_be
   `MTM_ASSERT(OneAckPerCycle, $onehot0(be_rsv_ack_o))
   `MTM_ASSERT(WordsFitSegment, !check_q.valid || words_t'(check_q.words) <= words_t'(SegWords))
   `MTM_ASSERT(GrantOnlyFree, pool_grant_o |-> pool_free_valid_i)
+  `MTM_ASSERT(LendOnlyEnabled, pool_grant_o && lend |-> egress_en_i[pool_grant_port_o])
   `MTM_ASSERT(NoAckWhileHeld, rsv_hold_i |-> be_rsv_ack_o == '0)
   `MTM_ASSERT(NoPendingAtDecision,
               check_q.valid && check_q.multicast |-> (check_q.dest & ref_pending_i) == '0)

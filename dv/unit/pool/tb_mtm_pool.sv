@@ -117,6 +117,8 @@ module tb_mtm_pool;
   int n_claim_grant;
   int n_lent;
   int n_lent_refused;
+  int n_lent_resize;
+  bit lend_stop_m;
   int n_last_bit;
 
   function automatic int banks_of(ring_size_e size);
@@ -146,16 +148,18 @@ module tb_mtm_pool;
     return banks_of(size_m) * BankWords - occupancy_m();
   endfunction
 
+  // a segment in the ring in force does not refuse a size, even while it is lent
   function automatic bit change_m();
     if (live_m != 0) return 0;
-    for (int s = 0; s < S; s++) if (claims(RingFull, s) && owner_m[s] >= 0) return 0;
+    for (int s = 0; s < S; s++)
+    if (claims(RingFull, s) && !claims(size_m, s) && owner_m[s] >= 0) return 0;
     return 1;
   endfunction
 
   function automatic bit size_taken(ring_size_e size);
     if (size == size_m) return 1;
     if (live_m != 0) return 0;
-    for (int s = 0; s < S; s++) if (claims(size, s) && owner_m[s] >= 0) return 0;
+    for (int s = 0; s < S; s++) if (claims(size, s) && !claims(size_m, s) && owner_m[s] >= 0) return 0;
     return 1;
   endfunction
 
@@ -164,7 +168,8 @@ module tb_mtm_pool;
   endfunction
 
   function automatic int lowest_free();
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !(claims(size_m, s) && live_m != 0)) return s;
+    for (int s = 0; s < S; s++)
+    if (owner_m[s] < 0 && !(claims(size_m, s) && (live_m != 0 || lend_stop_m))) return s;
     return -1;
   endfunction
 
@@ -205,7 +210,7 @@ module tb_mtm_pool;
     if (desc_next !== desc_t'(alloc_m)) fail("desc_next");
     if (ring_status.size !== size_m || ring_status.empty !== (live_m == 0) ||
         ring_status.change !== change_m() || ring_status.words !== ring_vpos_t'(occupancy_m()) ||
-        ring_status.descs !== desc_count_t'(live_m))
+        ring_status.descs !== desc_count_t'(live_m) || ring_status.lent !== lent_m())
       fail($sformatf("ring_status %p, model live %0d words %0d change %0d", ring_status, live_m,
                      occupancy_m(), change_m()));
   endtask
@@ -236,6 +241,7 @@ module tb_mtm_pool;
     bit size_ok;
     bit free_now;
     bit ack;
+    bit lent_now;
 
     // a new size request now and then, held until its response
     if (!size_req.valid && $urandom_range(999) < size_pct) begin
@@ -266,16 +272,19 @@ module tb_mtm_pool;
     ref_return = '0;
     ref_return_seg = '0;
     ring_decision = decide && $urandom_range(99) < alloc_pct;
+    lent_now = lent_m();
     if (ring_decision) begin
       int words = $urandom_range(1, max_words);
       if (room_m() < words) n_ring_full++;
-      if (lent_m()) n_lent_refused++;
+      if (lent_now) n_lent_refused++;
       if (live_m == D) n_desc_full++;
       if (size_m != RingOff && live_m < D && words <= room_m()) begin
         ring_alloc.valid = 1'b1;
         ring_alloc.words = rsv_t'(words);
         ring_alloc.dests = portmap_t'($urandom);
         if (ring_alloc.dests == '0) ring_alloc.dests[port] = 1'b1;
+      end else if (size_m != RingOff) begin
+        ring_alloc.refused = 1'b1;
       end
       for (int p = 0; p < N; p++) begin
         if ($urandom_range(99) < 10) begin
@@ -378,9 +387,12 @@ module tb_mtm_pool;
       live_m++;
       n_alloc++;
     end
+    if (ring_alloc.refused && lent_now) lend_stop_m = 1;
+    if (ring_alloc.valid) lend_stop_m = 0;
     if (size_decide) begin
       if (size_ok) begin
         if (size_req.size != size_m) n_size_change++;
+        if (size_req.size != size_m && lent_now) n_lent_resize++;
         size_m = size_req.size;
         n_size_ok++;
       end else begin
@@ -462,6 +474,7 @@ module tb_mtm_pool;
     end
     for (int p = 0; p < N; p++) held_m[p] = 0;
     size_m = RingFull;
+    lend_stop_m = 0;
     rsv_m = 0;
     release_m = 0;
     alloc_m = 0;
@@ -477,8 +490,9 @@ module tb_mtm_pool;
     // phases that fill, hold and drain the pool and the ring, and change the ring size
     for (int phase = 0; phase < Cycles / 1000; phase++) begin
       case (phase % 8)
-        0: phase_cycles(1000, 100, 0, 90, 0, 60, 0);
+        0: phase_cycles(1000, 100, 0, 90, 3, 60, 0);
         1: phase_cycles(1000, 100, 0, 90, 30, 5, 0);
+        2: phase_cycles(1000, 20, 5, 80, 0, 60, 20);
         3: phase_cycles(1000, 50, 40, 90, 20, 40, 0);
         5: phase_cycles(1000, 0, 60, 50, 0, 60, 20);
         6: phase_cycles(1000, 30, 30, 70, 60, 2, 5);
@@ -500,6 +514,7 @@ module tb_mtm_pool;
              n_claim_grant, N - 1, n_last_bit);
     $display("grants of segments the ring lends %0d, ring frames refused while lent %0d", n_lent,
              n_lent_refused);
+    $display("size changes taken while a segment was lent %0d", n_lent_resize);
     if (!(n_grant > 10000 && n_link_next > 1000 && n_link_return > 1000 && n_idle_free > 1000 &&
           n_multi_release > 1000 && n_full > 1000))
       fail("coverage");
@@ -507,7 +522,7 @@ module tb_mtm_pool;
           n_size_refused > 20 && n_ring_full > 100 && n_desc_full > 100 && n_claim_grant > 10 &&
           n_last_bit > 100))
       fail("ring coverage");
-    if (!(n_lent > 100 && n_lent_refused > 100)) fail("lending coverage");
+    if (!(n_lent > 50 && n_lent_refused > 100 && n_lent_resize > 5)) fail("lending coverage");
     $display("PASS");
     $finish;
   end

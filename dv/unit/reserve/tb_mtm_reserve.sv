@@ -356,6 +356,8 @@ module tb_mtm_reserve;
   int                             n_ring_full;
   int                             n_lent_drop;
   int                             n_lent;
+  int                             n_lend_disabled;
+  bit                             lend_stop_m;
   int                             n_size_ok;
   int                             n_size_error;
   int                             n_hold_cycles;
@@ -493,9 +495,10 @@ module tb_mtm_reserve;
     return -1;
   endfunction
 
-  // the segments of an empty ring are granted too, the lowest number first
+  // the segments of an empty ring are granted too, the lowest number first, until a multicast
+  // frame is refused for one of them
   function automatic bit grantable(int s);
-    return owner_m[s] < 0 && !(seg_claimed(ring_size_m, s) && desc_count_m != 0);
+    return owner_m[s] < 0 && !(seg_claimed(ring_size_m, s) && (desc_count_m != 0 || lend_stop_m));
   endfunction
 
   function automatic int lowest_free();
@@ -548,6 +551,7 @@ module tb_mtm_reserve;
     ring_rel_m = 0;
     desc_head_m = 0;
     desc_count_m = 0;
+    lend_stop_m = 0;
     for (int d = 0; d < NumDescs; d++) begin
       desc_bits_m[d] = '0;
       desc_words_m[d] = 0;
@@ -892,6 +896,10 @@ module tb_mtm_reserve;
 
     first  = '{default: 0};
     second = '{default: 0};
+    if (free_seg >= 0 && seg_claimed(ring_size_m, free_seg) && !egress_en_m[q]) begin
+      free_seg = -1;
+      n_lend_disabled++;
+    end
     if (records == MaxDetours) n_all_records++;
     if (!queue_m[q].in_pool) begin
       want_pool = cfg_m.enable && records < MaxDetours && (above || words > fixed_free);
@@ -1000,6 +1008,7 @@ module tb_mtm_reserve;
       if (desc_count_m == NumDescs) n_desc_full++;
       else if (ring_lent()) n_lent_drop++;
       else n_ring_full++;
+      if (ring_lent()) lend_stop_m = 1;
       expect_that(!ring_alloc.valid && ref_return == '0, "ring full, nothing allocated");
       return;
     end
@@ -1054,6 +1063,7 @@ module tb_mtm_reserve;
     desc_words_m[desc] = words;
     desc_written_m[desc] = 0;
     desc_count_m++;
+    lend_stop_m = 0;
     ring_rsv_m = ring_wrap(base + words);
 
     // one reference per accepted destination
@@ -1986,18 +1996,38 @@ module tb_mtm_reserve;
     be_expect(4, probe, 382, PlaceFixed, "pool full, probe fixed 2");
     be_expect(4, probe, 236, PlaceFixed, "pool full, probe fixed 3");
 
-    // with threshold 0 every frame after the first wants the pool
+    // with threshold 0 every frame after the first wants the pool, and queues whose egress is
+    // disabled take every segment outside the ring but none of the ring's
     set_pool(1, 0);
-    for (int k = 0; k < 4; k++) egress_stall[11+k] = 1;
-    while (free_count() > 0) begin
+    for (int k = 0; k < 4; k++) begin
+      egress_stall[11+k] = 1;
+      egress_en_m[11+k]  = 1'b0;
+    end
+    for (int round = 0; round < 2 || !seg_claimed(ring_size_m, lowest_free()); round++) begin
       for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
       settle();
       guard++;
       expect_that(guard < 60, "pool full, pool did not fill");
     end
-    expect_that(pool_status.in_use == seg_count_t'(S) && !pool_free_valid && ring_lent(),
+    for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
+    settle();
+    expect_that(pool_status.in_use == seg_count_t'(S - N / 2 / FixedBanks) && pool_free_valid &&
+                    !ring_lent() && !ring_status.lent,
+                "pool full, no lent segment for a disabled egress");
+
+    // enabled, they take the ring's segments too
+    egress_en_m = '1;
+    while (free_count() > 0) begin
+      for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
+      settle();
+      guard++;
+      expect_that(guard < 90, "pool full, pool did not fill");
+    end
+    expect_that(pool_status.in_use == seg_count_t'(S) && !pool_free_valid && ring_lent() &&
+                    ring_status.lent,
                 "pool full, the empty ring lends its segments");
     mc_expect(9, dests(0, 1), 20, RsvRingDrop, '0, "pool full, no ring room while lent");
+    expect_that(lend_stop_m, "pool full, lending stopped");
     set_ring_size(RingFull, 0, "pool full, a full ring claims held segments");
     set_ring_size(RingHalf, 1, "pool full, the size in force");
     be_refused(4, probe, 40, RsvPoolFull, "pool full, detour without a free segment");
@@ -2009,7 +2039,8 @@ module tb_mtm_reserve;
     set_pool(1, 0);
     for (int k = 0; k < 4; k++) drain(11 + k);
     drain(probe);
-    expect_that(free_count() == S, "pool full, every segment back");
+    expect_that(free_count() == S - N / 2 / FixedBanks && pool_free_valid && !ring_status.lent,
+                "pool full, no lending after the refusal");
     set_ring_size(RingFull, 1, "pool full, full ring again");
 
     // a ring that holds a frame lends nothing
@@ -2552,7 +2583,8 @@ module tb_mtm_reserve;
              n_ref_fixed, n_ref_segment, n_ref_return, n_ref_blocked, n_ref_collision);
     $display("ring: writes %0d collisions %0d no descriptor %0d no room %0d sizes %0d refused %0d",
              n_ring_writes, n_ring_collision, n_desc_full, n_ring_full, n_size_ok, n_size_error);
-    $display("lent segments: grants %0d multicast drops %0d", n_lent, n_lent_drop);
+    $display("lent segments: grants %0d multicast drops %0d refused to a disabled egress %0d",
+             n_lent, n_lent_drop, n_lend_disabled);
     expect_that(n_mc_ok > 200 && n_retry > 20 && n_mc_dest_dropped > 10 && n_dest_drop > 0,
                 "coverage, multicast");
     expect_that(
@@ -2560,7 +2592,7 @@ module tb_mtm_reserve;
         "coverage, references");
     expect_that(n_ring_collision > 10 && n_desc_full > 0 && n_ring_full > 0 && n_size_error > 0,
                 "coverage, ring");
-    expect_that(n_lent > 0 && n_lent_drop > 0, "coverage, lent segments");
+    expect_that(n_lent > 0 && n_lent_drop > 0 && n_lend_disabled > 0, "coverage, lent segments");
     $display("PASS");
     $finish;
   end
