@@ -486,14 +486,16 @@ the formal build).
 Ring bank j (j from 0 to R - 1) is bank ``NumBanks - R + j``. The ring
 therefore claims the R/F pool segments with the highest numbers, segments
 ``NumPoolSegs - R/F`` to ``NumPoolSegs - 1`` (24 to 31 in the large build with
-R = N). While a descriptor is in use, a claimed segment is never granted to a
-queue. While no descriptor is in use, the ring lends its claimed segments to
+R = N). While no descriptor is in use, the ring lends its claimed segments to
 the pool. A decision may then grant a claimed segment like any other free
 segment, but only to a queue whose bit in ``EGRESS_EN`` is set in the cycle of
 the decision. Because the free segment with the lowest number is granted
-first, a claimed segment is granted only when every other segment is held. A
-lent segment is released by the rules of Release of pool segments, and the
-ring takes no frame while a queue holds it (see Descriptors).
+first, a claimed segment is granted only when every other segment is held.
+While a descriptor is in use, while lending is stopped (below) and for a queue
+whose egress is disabled, a free claimed segment is not free in the rules of
+Placement, so a frame that needs it is dropped as pool_full. A lent segment is
+released by the rules of Release of pool segments, and the ring takes no frame
+while a queue holds it (see Descriptors).
 
 A multicast frame that finds no room in the ring while a queue holds a lent
 segment stops the lending. From the cycle after its decision no claimed
