@@ -1064,7 +1064,7 @@ module tb_mtm_reserve;
     desc_written_m[desc] = 0;
     desc_count_m++;
     lend_stop_m = 0;
-    ring_rsv_m = ring_wrap(base + words);
+    ring_rsv_m  = ring_wrap(base + words);
 
     // one reference per accepted destination
     for (int d = 0; d < N; d++) begin
@@ -2011,9 +2011,11 @@ module tb_mtm_reserve;
     end
     for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
     settle();
-    expect_that(pool_status.in_use == seg_count_t'(S - N / 2 / FixedBanks) && pool_free_valid &&
+    expect_that(
+        pool_status.in_use == seg_count_t'(S - N / 2 / FixedBanks) && pool_free_valid &&
                     !ring_lent() && !ring_status.lent,
-                "pool full, no lent segment for a disabled egress");
+        "pool full, no lent segment for a disabled egress");
+    lend_sweep();
 
     // enabled, they take the ring's segments too
     egress_en_m = '1;
@@ -2023,9 +2025,10 @@ module tb_mtm_reserve;
       guard++;
       expect_that(guard < 90, "pool full, pool did not fill");
     end
-    expect_that(pool_status.in_use == seg_count_t'(S) && !pool_free_valid && ring_lent() &&
+    expect_that(
+        pool_status.in_use == seg_count_t'(S) && !pool_free_valid && ring_lent() &&
                     ring_status.lent,
-                "pool full, the empty ring lends its segments");
+        "pool full, the empty ring lends its segments");
     mc_expect(9, dests(0, 1), 20, RsvRingDrop, '0, "pool full, no ring room while lent");
     expect_that(lend_stop_m, "pool full, lending stopped");
     set_ring_size(RingFull, 0, "pool full, a full ring claims held segments");
@@ -2053,6 +2056,47 @@ module tb_mtm_reserve;
     drain(1);
     wait_ring_empty();
     expect_that(free_count() == S, "pool full, ring empty again");
+  endtask
+
+  // A unicast frame that takes a claimed segment and a broadcast, requested 0 to 3 cycles apart, so
+  // that the two decisions fall in adjacent cycles in either order. Every segment outside the
+  // ring is held, and the cycle model checks both outcomes.
+  task automatic lend_sweep();
+    int queue = 10;
+    int grant_first = 0;
+    int ring_first = 0;
+    egress_stall[queue] = 1;
+    for (int gap = 0; gap < 4; gap++) begin
+      be_expect(5, queue, 382, PlaceFixed, "lend sweep, fixed");
+      be_frame(5, portmap_t'(1) << queue, 382);
+      steps(gap);
+      be_frame(6, dests(0, 1), 20);
+      be_wait(5);
+      be_wait(6);
+      if (place_m[5] == PlaceDetour) begin
+        expect_that(b_status[6] == RsvRingDrop && lend_stop_m,
+                    "lend sweep, refused after the grant");
+        grant_first++;
+      end else begin
+        expect_that(b_status[6] == RsvOk && place_m[5] == PlaceFixed,
+                    "lend sweep, no claimed segment while the ring holds a frame");
+        ring_first++;
+      end
+      drain(queue);
+      drain(0);
+      drain(1);
+      wait_ring_empty();
+      if (lend_stop_m) begin
+        mc_expect(6, dests(0, 1), 20, RsvOk, dests(0, 1), "lend sweep, ring frame after release");
+        drain(0);
+        drain(1);
+        wait_ring_empty();
+      end
+      egress_stall[queue] = 1;
+    end
+    $display("lend sweep: grant first %0d, ring frame first %0d", grant_first, ring_first);
+    expect_that(grant_first > 0, "lend sweep, a grant decided before the broadcast");
+    egress_stall[queue] = 0;
   endtask
 
   // 412 unread words in the pool segment and 650 in the fixed segment
