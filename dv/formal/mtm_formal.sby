@@ -38,6 +38,7 @@ prep -top mtm_formal_core
 [files]
 rtl/mtm_pkg.sv ../../rtl/mtm_pkg.sv
 rtl/mtm_sram_sp.sv ../../rtl/mtm_sram_sp.sv
+rtl/mtm_sram_2p.sv ../../rtl/mtm_sram_2p.sv
 rtl/mtm_reserve_age.sv ../../rtl/mtm_reserve_age.sv
 rtl/mtm_reserve_arb.sv ../../rtl/mtm_reserve_arb.sv
 rtl/mtm_reserve_sched.sv ../../rtl/mtm_reserve_sched.sv
