@@ -1,5 +1,6 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
-FORMAL_TASKS := words_bmc value_bmc order_bmc banks_pdr segs_bmc grant_bmc reach
+FORMAL_BASE := words_bmc value_bmc order_bmc banks_pdr segs_bmc grant_bmc ring_bmc reach
+FORMAL_TASKS := $(FORMAL_BASE) $(addsuffix _ring1,$(FORMAL_BASE))
 
 .PHONY: formal formal-faults checker-faults $(addprefix formal-,$(FORMAL_TASKS))
 

@@ -1,11 +1,20 @@
 [tasks]
 words_bmc words bmc
+words_bmc_ring1 words bmc
 value_bmc value bmc
+value_bmc_ring1 value bmc
 order_bmc order bmc
+order_bmc_ring1 order bmc
 banks_pdr banks pdr
+banks_pdr_ring1 banks pdr
 segs_bmc segs bmc
+segs_bmc_ring1 segs bmc
 grant_bmc grant bmc
+grant_bmc_ring1 grant bmc
+ring_bmc ring bmc
+ring_bmc_ring1 ring bmc
 reach cover
+reach_ring1 cover
 
 [options]
 bmc: mode bmc
@@ -14,6 +23,7 @@ value: depth 12
 order: depth 12
 segs: depth 16
 grant: depth 24
+ring: depth 16
 pdr: mode prove
 cover: mode cover
 cover: depth 26
@@ -26,13 +36,22 @@ cover: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
-words: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b000001 -G Threshold=0 -f files.f --top mtm_formal_core
-value: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b010000 -G Threshold=0 -f files.f --top mtm_formal_core
-order: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b000010 -G Threshold=0 -f files.f --top mtm_formal_core
-banks: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b000100 -G Threshold=0 -f files.f --top mtm_formal_core
-segs: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b100000 -G Threshold=0 -f files.f --top mtm_formal_core
-reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b000000 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
-grant: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=6'b001000 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
+words_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000001 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+words_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000001 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+value_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0010000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+value_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0010000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+order_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000010 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+order_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000010 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+banks_pdr: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000100 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+banks_pdr_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000100 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+segs_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0100000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+segs_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0100000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+grant_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0001000 -G RingSize=0 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
+grant_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0001000 -G RingSize=1 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
+ring_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b1000000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+ring_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b1000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000000 -G RingSize=0 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
+reach_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
 prep -top mtm_formal_core
 
 [files]

@@ -1,8 +1,11 @@
 module mtm_formal_core
   import mtm_pkg::*;
 #(
-    // property groups: 0 words, 1 order, 2 banks, 3 grant bound, 4 tracked value, 5 segments
-    parameter logic [5:0] Check = 6'b111111,
+    // property groups: 0 words, 1 order, 2 banks, 3 grant bound, 4 tracked value, 5 segments,
+    // 6 ring
+    parameter logic [6:0] Check = 7'b1111111,
+    // ring size set once after reset: 0 off, 1 half, 2 full
+    parameter int unsigned RingSize = 0,
     parameter int unsigned GrantBound = 24,
     // longest run of reads on one bank, 0 for no limit
     parameter int unsigned ReadRun = 0,
@@ -32,32 +35,69 @@ module mtm_formal_core
     input logic                    first_pick_i,
     input port_t                   first_port_i,
     input class_e                  first_cls_i,
+    input port_t                   first_dest_i,
     input logic                    second_pick_i,
     input port_t                   second_port_i,
-    input class_e                  second_cls_i
+    input class_e                  second_cls_i,
+    input port_t                   second_dest_i
 );
 
   localparam int unsigned IndexW = $clog2(MaxFrameWords + 1);
   localparam int unsigned WaitW = $clog2(GrantBound + 2);
   localparam int unsigned RunW = $clog2(ReadRun + 2);
+  localparam ring_size_e RingSet = ring_size_e'(RingSize);
+  localparam int unsigned RingBanks = ring_banks(RingSet);
+  localparam int unsigned RingWords = ring_words(RingSet);
+  localparam bit RingOn = RingBanks != 0;
 
   typedef logic [SeqW-1:0] seq_t;
   typedef logic [IndexW-1:0] index_t;
 
   // what a stored word is: its frame and its place in the frame
+  // A ring word waits for every destination in left, and a reference names a ring frame.
   typedef struct packed {
-    logic   unread;
-    ctx_t   ctx;
-    seq_t   seq;
-    index_t index;
+    logic     unread;
+    portmap_t left;
+    logic     mcref;
+    ctx_t     ctx;
+    seq_t     seq;
+    index_t   index;
   } cell_t;
 
   typedef struct packed {
-    queue_t owner;
-    index_t words;
-    logic   closed;
-    index_t used;
+    queue_t     owner;
+    index_t     words;
+    logic       closed;
+    index_t     used;
+    logic       mc;
+    portmap_t   dests;
+    ring_vpos_t vpos;
+    desc_t      desc;
   } frame_t;
+
+  // ring frame allocated by the last decision
+  typedef struct packed {
+    logic       valid;
+    rsv_t       words;
+    portmap_t   dests;
+    ring_vpos_t vpos;
+    desc_t      desc;
+  } alloc_t;
+
+  typedef struct packed {
+    logic     used;
+    rsv_t     words;
+    portmap_t bits;
+  } ghost_desc_t;
+
+  // reference expected at a best-effort queue, from its decision until its write
+  typedef struct packed {
+    logic       valid;
+    ctx_t       ctx;
+    seq_t       seq;
+    ring_vpos_t vpos;
+    desc_t      desc;
+  } ref_expect_t;
 
   // where a best-effort position lies: fixed count in the fixed segment, offset in a pool segment
   typedef struct packed {
@@ -96,6 +136,10 @@ module mtm_formal_core
 
   function automatic logic pool_bank(bank_t bank);
     return int'(bank) >= NumFixedBanks;
+  endfunction
+
+  function automatic logic ring_bank(ring_size_e size, bank_t bank);
+    return int'(bank) >= NumBanks - int'(ring_banks(size));
   endfunction
 
   function automatic seg_t seg_of_bank(bank_t bank);
@@ -214,10 +258,10 @@ module mtm_formal_core
     assign wr_data[p] = wr_req[p].data;
   end
 
-  // The proofs run with the ring off: the size is set to RingOff once after reset.
+  // The ring size is set to RingSize once after reset.
   ring_size_req_t              ring_size_req;
   ring_size_rsp_t              ring_size_rsp;
-  logic                        ring_off_q;
+  logic                        ring_set_q;
   logic                        rsv_hold;
   logic                        rsv_busy;
   ring_size_e                  ring_size;
@@ -230,21 +274,22 @@ module mtm_formal_core
   seg_t         [NumPorts-1:0] ref_return_seg;
   /* verilator lint_off UNUSEDSIGNAL */
   portmap_t                    mc_drop;
-  ring_vpos_t                  ring_frontier;
   ring_status_t                ring_status;
   /* verilator lint_on UNUSEDSIGNAL */
+  ring_vpos_t                  ring_frontier;
+  desc_clear_t  [NumPorts-1:0] desc_clear;
   bank_cmd_t    [NumPorts-1:0] ref_wr_cmd;
   word_t        [NumPorts-1:0] ref_wr_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ring_off_q <= 1'b0;
+      ring_set_q <= 1'b0;
     end else if (ring_size_rsp.done) begin
-      ring_off_q <= 1'b1;
+      ring_set_q <= 1'b1;
     end
   end
 
-  assign ring_size_req = '{valid: !ring_off_q, size: RingOff};
+  assign ring_size_req = '{valid: !ring_set_q, size: RingSet};
 
   mtm_reserve u_reserve (
       .clk_i            (clk_i),
@@ -322,7 +367,7 @@ module mtm_formal_core
       .ring_alloc_i    (ring_alloc),
       .ref_return_i    (ref_return),
       .ref_return_seg_i(ref_return_seg),
-      .desc_clear_i    ('0),
+      .desc_clear_i    (desc_clear),
       .ring_status_o   (ring_status)
   );
 
@@ -392,6 +437,49 @@ module mtm_formal_core
   seq_t      [   NumPorts-1:0]                expect_seq;
   index_t    [   NumPorts-1:0]                expect_index;
   logic      [   NumPorts-1:0]                read_ok;
+  logic      [   NumPorts-1:0]                read_ring;
+  logic      [   NumPorts-1:0]                read_ref;
+  logic      [   NumPorts-1:0]                ring_end;
+  logic      [   NumPorts-1:0]                frame_start;
+
+  // ring frame being read by each egress
+  logic       [NumPorts-1:0] ring_mode_d;
+  logic       [NumPorts-1:0] ring_mode_q;
+  ring_vpos_t [NumPorts-1:0] ring_head_d;
+  ring_vpos_t [NumPorts-1:0] ring_head_q;
+  ring_vpos_t [NumPorts-1:0] ring_pos_d;
+  ring_vpos_t [NumPorts-1:0] ring_pos_q;
+  index_t     [NumPorts-1:0] ring_index_d;
+  index_t     [NumPorts-1:0] ring_index_q;
+  index_t     [NumPorts-1:0] ring_words_d;
+  index_t     [NumPorts-1:0] ring_words_q;
+  ctx_t       [NumPorts-1:0] ring_ctx_d;
+  ctx_t       [NumPorts-1:0] ring_ctx_q;
+  seq_t       [NumPorts-1:0] ring_seq_d;
+  seq_t       [NumPorts-1:0] ring_seq_q;
+  desc_t      [NumPorts-1:0] ring_desc_d;
+  desc_t      [NumPorts-1:0] ring_desc_q;
+  desc_clear_t [NumPorts-1:0] clear_d;
+  desc_clear_t [NumPorts-1:0] clear_q;
+  logic       [NumPorts-1:0] offered;
+  port_t                     phase_q;
+
+  // a ring frame is read once it is completely written
+  function automatic logic ring_complete(ring_vpos_t head);
+    ring_vpos_t ahead;
+    ahead = ring_frontier - head;
+    return (ahead != '0) && (int'(ahead) <= RingWords);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= port_t'((int'(phase_q) + 1) % NumPorts);
+    end
+  end
+
+  assign desc_clear = clear_q;
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_release
     assign release_vpos[q] = base_q[q];
@@ -404,7 +492,7 @@ module mtm_formal_core
     assign be_read_evt[d].retire = read_evt_q[d].retire;
     assign be_read_evt[d].fixed_release = release_at_q[d].pool ? return_q[d] :
         release_at_q[d].offset;
-    assign be_idle[d] = !in_frame_q[queue_of(ClassBestEffort, port_t'(d))];
+    assign be_idle[d] = !in_frame_q[queue_of(ClassBestEffort, port_t'(d))] && !ring_mode_q[d];
   end
 
   always_comb begin
@@ -420,6 +508,16 @@ module mtm_formal_core
     frame_words_d = frame_words_q;
     frame_closed_d = frame_closed_q;
     frame_used_d = frame_used_q;
+
+    ring_mode_d = ring_mode_q;
+    ring_head_d = ring_head_q;
+    ring_pos_d = ring_pos_q;
+    ring_index_d = ring_index_q;
+    ring_words_d = ring_words_q;
+    ring_ctx_d = ring_ctx_q;
+    ring_seq_d = ring_seq_q;
+    ring_desc_d = ring_desc_q;
+    clear_d = '0;
 
     // a frame is left once its length is final and its words are read
     for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -467,22 +565,44 @@ module mtm_formal_core
     for (int unsigned p = 0; p < NumPorts; p++) begin
       frame_t entry;
       index_t limit;
+      ring_offer_t offer;
+      bank_cmd_t ring_at;
       read_queue[p] = queue_of(read_cls_i[p], port_t'(p));
       limit = frame_closed_q[read_queue[p]] ? frame_used_q[read_queue[p]] :
           frame_words_q[read_queue[p]] - index_t'(1);
-      read[p] = read_go_i[p] && vpos_ahead(frontier[read_queue[p]], read_ptr_q[read_queue[p]]) &&
-          (!in_frame_q[read_queue[p]] || (offset_q[read_queue[p]] <= limit)) &&
-          !((read_cls_i[p] == ClassBestEffort) && moving[p]);
-      if (read_cls_i[p] == ClassBestEffort) begin
-        read_place[p] = place_cmd(read_queue[p], read_at_q[p]);
+
+      // a ring read takes the bank offered to its egress in the cycle the command reaches it
+      offer = ring_offer(ring_size, port_t'((int'(phase_q) + 1) % NumPorts), port_t'(p));
+      ring_at = ring_place(ring_size, ring_pos_q[p]);
+      offered[p] = offer.valid &&
+          (int'(ring_at.bank) == NumBanks - int'(ring_banks(ring_size)) + int'(offer.bank));
+      read_ring[p] = RingOn && (read_cls_i[p] == ClassBestEffort) && ring_mode_q[p];
+
+      if (read_ring[p]) begin
+        read[p] = read_go_i[p] && offered[p] && ring_complete(ring_head_q[p]) &&
+            (ring_index_q[p] < ring_words_q[p]) && !moving[p];
+        read_place[p] = ring_at;
       end else begin
-        read_place[p].bank = fixed_bank(read_queue[p], read_ptr_q[read_queue[p]]);
-        read_place[p].row  = fixed_row(read_ptr_q[read_queue[p]]);
+        read[p] = read_go_i[p] && vpos_ahead(frontier[read_queue[p]], read_ptr_q[read_queue[p]]) &&
+            (!in_frame_q[read_queue[p]] || (offset_q[read_queue[p]] <= limit)) &&
+            !((read_cls_i[p] == ClassBestEffort) && moving[p]);
+        if (read_cls_i[p] == ClassBestEffort) begin
+          read_place[p] = place_cmd(read_queue[p], read_at_q[p]);
+        end else begin
+          read_place[p].bank = fixed_bank(read_queue[p], read_ptr_q[read_queue[p]]);
+          read_place[p].row  = fixed_row(read_ptr_q[read_queue[p]]);
+        end
       end
       read_place[p].en = read[p];
       read_cell[p] = cell_q[read_place[p].bank][read_place[p].row];
-      read_header[p] = !in_frame_q[read_queue[p]];
-      if (read_header[p]) begin
+      read_header[p] = !read_ring[p] && !in_frame_q[read_queue[p]];
+      read_ref[p] = RingOn && read_header[p] && (read_cls_i[p] == ClassBestEffort) &&
+          read_cell[p].mcref;
+      if (read_ring[p]) begin
+        expect_ctx[p]   = ring_ctx_q[p];
+        expect_seq[p]   = ring_seq_q[p];
+        expect_index[p] = ring_index_q[p];
+      end else if (read_header[p]) begin
         expect_ctx[p]   = read_cell[p].ctx;
         expect_seq[p]   = read_cell[p].seq;
         expect_index[p] = '0;
@@ -492,23 +612,56 @@ module mtm_formal_core
         expect_index[p] = offset_q[read_queue[p]];
       end
       entry = frame_q[expect_ctx[p]][expect_seq[p]];
-      read_ok[p] = read_cell[p].unread && (read_cell[p].ctx == expect_ctx[p]) &&
-          (read_cell[p].seq == expect_seq[p]) && (read_cell[p].index == expect_index[p]) &&
-          (!read_header[p] || (entry.owner == read_queue[p]));
+      frame_start[p] = read_ring[p] ? (ring_index_q[p] == '0) : (read_header[p] && !read_ref[p]);
 
-      if (read[p]) begin
+      if (read_ring[p]) begin
+        read_ok[p] = read_cell[p].left[p] && !read_cell[p].mcref &&
+            (read_cell[p].ctx == expect_ctx[p]) && (read_cell[p].seq == expect_seq[p]) &&
+            (read_cell[p].index == expect_index[p]);
+      end else if (read_ref[p]) begin
+        read_ok[p] = read_cell[p].unread && entry.mc && entry.dests[p];
+      end else begin
+        read_ok[p] = read_cell[p].unread && !read_cell[p].mcref && (read_cell[p].left == '0) &&
+            (read_cell[p].ctx == expect_ctx[p]) && (read_cell[p].seq == expect_seq[p]) &&
+            (read_cell[p].index == expect_index[p]) &&
+            (!read_header[p] || ((entry.owner == read_queue[p]) && !entry.mc));
+      end
+
+      // the descriptor bit is cleared in the cycle after the read of the last ring word
+      ring_end[p] = read[p] && read_ring[p] && (ring_index_q[p] + index_t'(1) == ring_words_q[p]);
+
+      if (read[p] && read_ring[p]) begin
+        ring_pos_d[p] = ring_pos_q[p] + ring_vpos_t'(1);
+        ring_index_d[p] = ring_index_q[p] + index_t'(1);
+        if (ring_end[p]) begin
+          ring_mode_d[p] = 1'b0;
+          clear_d[p] = '{valid: 1'b1, desc: ring_desc_q[p]};
+          base_d[read_queue[p]] = base_q[read_queue[p]] + vpos_t'(1);
+        end
+      end else if (read[p]) begin
         read_ptr_d[read_queue[p]] = read_ptr_q[read_queue[p]] + vpos_t'(1);
-        offset_d[read_queue[p]]   = expect_index[p] + index_t'(1);
         if (read_cls_i[p] == ClassBestEffort) begin
           read_at_d[p].offset = read_at_q[p].offset + fix_count_t'(1);
         end
-        if (read_header[p]) begin
-          in_frame_d[read_queue[p]] = 1'b1;
-          frame_ctx_d[read_queue[p]] = expect_ctx[p];
-          frame_seq_d[read_queue[p]] = expect_seq[p];
-          frame_words_d[read_queue[p]] = entry.words;
-          frame_closed_d[read_queue[p]] = entry.closed;
-          frame_used_d[read_queue[p]] = entry.used;
+        if (read_ref[p]) begin
+          ring_mode_d[p] = 1'b1;
+          ring_head_d[p] = entry.vpos;
+          ring_pos_d[p] = entry.vpos;
+          ring_index_d[p] = '0;
+          ring_words_d[p] = entry.words;
+          ring_ctx_d[p] = expect_ctx[p];
+          ring_seq_d[p] = expect_seq[p];
+          ring_desc_d[p] = entry.desc;
+        end else begin
+          offset_d[read_queue[p]] = expect_index[p] + index_t'(1);
+          if (read_header[p]) begin
+            in_frame_d[read_queue[p]] = 1'b1;
+            frame_ctx_d[read_queue[p]] = expect_ctx[p];
+            frame_seq_d[read_queue[p]] = expect_seq[p];
+            frame_words_d[read_queue[p]] = entry.words;
+            frame_closed_d[read_queue[p]] = entry.closed;
+            frame_used_d[read_queue[p]] = entry.used;
+          end
         end
       end
     end
@@ -523,8 +676,8 @@ module mtm_formal_core
     // The release position is the header of the frame being read, or the read position between
     // frames. Leaving a pool segment releases it, except at an idle-queue return.
     for (int unsigned d = 0; d < NumPorts; d++) begin
-      release_at_d[d] = in_frame_d[queue_of(ClassBestEffort, port_t'(d))] ? release_at_q[d] :
-          read_at_d[d];
+      release_at_d[d] = (in_frame_d[queue_of(ClassBestEffort, port_t'(d))] || ring_mode_d[d]) ?
+          release_at_q[d] : read_at_d[d];
       seg_free[d] = release_at_q[d].pool && !be_idle_return[d] &&
           !(release_at_d[d].pool && (release_at_d[d].seg == release_at_q[d].seg));
       retire[d] = seg_free[d] && !release_at_d[d].pool;
@@ -549,7 +702,25 @@ module mtm_formal_core
       release_at_q <= '0;
       return_q <= '0;
       read_evt_q <= '0;
+      ring_mode_q <= '0;
+      ring_head_q <= '0;
+      ring_pos_q <= '0;
+      ring_index_q <= '0;
+      ring_words_q <= '0;
+      ring_ctx_q <= '0;
+      ring_seq_q <= '0;
+      ring_desc_q <= '0;
+      clear_q <= '0;
     end else begin
+      ring_mode_q <= ring_mode_d;
+      ring_head_q <= ring_head_d;
+      ring_pos_q <= ring_pos_d;
+      ring_index_q <= ring_index_d;
+      ring_words_q <= ring_words_d;
+      ring_ctx_q <= ring_ctx_d;
+      ring_seq_q <= ring_seq_d;
+      ring_desc_q <= ring_desc_d;
+      clear_q <= clear_d;
       read_at_q <= read_at_d;
       release_at_q <= release_at_d;
       return_q <= return_d;
@@ -589,6 +760,116 @@ module mtm_formal_core
     assign read_run_q = '0;
   end
 
+  // ring decisions: the allocation of cycle y answers its port in cycle y + 1
+  alloc_t                                alloc_q;
+  logic        [ NumPorts-1:0]           mc_new;
+  logic        [ NumPorts-1:0]           ring_writer_d;
+  logic        [ NumPorts-1:0]           ring_writer_q;
+  portmap_t    [ NumPorts-1:0]           ring_left_d;
+  portmap_t    [ NumPorts-1:0]           ring_left_q;
+  ref_expect_t [ NumPorts-1:0]           ref_expect_d;
+  ref_expect_t [ NumPorts-1:0]           ref_expect_q;
+  logic        [ NumPorts-1:0]           ref_write;
+
+  // descriptors and ring positions as the specification frees them
+  ghost_desc_t [ NumDescs-1:0]           desc_d;
+  ghost_desc_t [ NumDescs-1:0]           desc_q;
+  desc_t                                 desc_alloc_d;
+  desc_t                                 desc_alloc_q;
+  desc_t                                 desc_oldest_d;
+  desc_t                                 desc_oldest_q;
+  ring_vpos_t                            ring_rsv_d;
+  ring_vpos_t                            ring_rsv_q;
+  ring_vpos_t                            ring_release_d;
+  ring_vpos_t                            ring_release_q;
+  logic                                  desc_freed;
+
+  always_comb begin
+    ring_writer_d = ring_writer_q;
+    ring_left_d = ring_left_q;
+    ref_expect_d = ref_expect_q;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      mc_new[p] = RingOn && new_frame[p][ClassBestEffort] && new_multicast[p][ClassBestEffort];
+      if (new_frame[p][ClassBestEffort]) begin
+        ring_writer_d[p] = mc_new[p];
+        ring_left_d[p] = mc_new[p] ? alloc_q.dests : '0;
+      end
+    end
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (mc_new[p] && alloc_q.dests[d]) begin
+          ref_expect_d[d] = '{
+              valid: 1'b1,
+              ctx: ctx_of(ClassBestEffort, port_t'(p)),
+              seq: new_seq[p][ClassBestEffort],
+              vpos: alloc_q.vpos,
+              desc: alloc_q.desc
+          };
+        end
+      end
+      ref_write[d] = RingOn && ref_wr_cmd[d].en;
+    end
+  end
+
+  always_comb begin
+    desc_d = desc_q;
+    desc_alloc_d = desc_alloc_q;
+    desc_oldest_d = desc_oldest_q;
+    ring_rsv_d = ring_rsv_q;
+    ring_release_d = ring_release_q;
+    desc_freed = RingOn && desc_q[desc_oldest_q].used && (desc_q[desc_oldest_q].bits == '0);
+    if (desc_freed) begin
+      desc_d[desc_oldest_q].used = 1'b0;
+      desc_oldest_d = desc_oldest_q + desc_t'(1);
+      ring_release_d = ring_release_q + ring_vpos_t'(desc_q[desc_oldest_q].words);
+    end
+    for (int unsigned d = 0; d < NumPorts; d++) begin
+      if (RingOn && clear_q[d].valid) begin
+        desc_d[clear_q[d].desc].bits[d] = 1'b0;
+      end
+    end
+    if (RingOn && ring_alloc.valid) begin
+      desc_d[desc_alloc_q] = '{used: 1'b1, words: ring_alloc.words, bits: ring_alloc.dests};
+      desc_alloc_d = desc_alloc_q + desc_t'(1);
+      ring_rsv_d = ring_rsv_q + ring_vpos_t'(ring_alloc.words);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= '0;
+      ring_writer_q <= '0;
+      ring_left_q <= '0;
+      ref_expect_q <= '0;
+      desc_q <= '0;
+      desc_alloc_q <= '0;
+      desc_oldest_q <= '0;
+      ring_rsv_q <= '0;
+      ring_release_q <= '0;
+    end else begin
+      alloc_q <= '{
+          valid: RingOn && ring_alloc.valid,
+          words: ring_alloc.words,
+          dests: ring_alloc.dests,
+          vpos: ring_rsv,
+          desc: desc_next
+      };
+      ring_writer_q <= ring_writer_d;
+      ring_left_q <= ring_left_d;
+      for (int unsigned d = 0; d < NumPorts; d++) begin
+        ref_expect_q[d] <= ref_expect_d[d];
+        if (ref_write[d]) begin
+          ref_expect_q[d].valid <= 1'b0;
+        end
+      end
+      desc_q <= desc_d;
+      desc_alloc_q <= desc_alloc_d;
+      desc_oldest_q <= desc_oldest_d;
+      ring_rsv_q <= ring_rsv_d;
+      ring_release_q <= ring_release_d;
+    end
+  end
+
   // ghost tables
   always_comb begin
     frame_d = frame_q;
@@ -604,8 +885,18 @@ module mtm_formal_core
               owner: queue_of(class_e'(c), new_dest[p][c]),
               words: index_t'(new_words[p][c]),
               closed: (class_e'(c) == ClassBestEffort),
-              used: index_t'(new_words[p][c] - rsv_t'(1))
+              used: index_t'(new_words[p][c] - rsv_t'(1)),
+              mc: 1'b0,
+              dests: '0,
+              vpos: '0,
+              desc: '0
           };
+          if ((class_e'(c) == ClassBestEffort) && mc_new[p]) begin
+            frame_d[ctx_of(class_e'(c), port_t'(p))][new_seq[p][c]].mc = 1'b1;
+            frame_d[ctx_of(class_e'(c), port_t'(p))][new_seq[p][c]].dests = alloc_q.dests;
+            frame_d[ctx_of(class_e'(c), port_t'(p))][new_seq[p][c]].vpos = alloc_q.vpos;
+            frame_d[ctx_of(class_e'(c), port_t'(p))][new_seq[p][c]].desc = alloc_q.desc;
+          end
         end
       end
       if (close[p]) begin
@@ -614,8 +905,13 @@ module mtm_formal_core
       end
     end
 
+    // a ring word stays unread until its last destination reads it
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (read[p]) begin
+      if (read[p] && read_ring[p]) begin
+        cell_d[read_place[p].bank][read_place[p].row].left[p] = 1'b0;
+        cell_d[read_place[p].bank][read_place[p].row].unread =
+            (cell_d[read_place[p].bank][read_place[p].row].left != '0);
+      end else if (read[p]) begin
         cell_d[read_place[p].bank][read_place[p].row].unread = 1'b0;
       end
     end
@@ -624,9 +920,21 @@ module mtm_formal_core
       if (wr_gnt[p] && !wr_req[p].rewrite) begin
         cell_d[wr_cmd[p].bank][wr_cmd[p].row] = '{
             unread: 1'b1,
+            left: (wr_req[p].cls == ClassBestEffort) ? ring_left_d[p] : '0,
+            mcref: 1'b0,
             ctx: ctx_of(wr_req[p].cls, port_t'(p)),
             seq: wr_seq[p],
             index: index_t'(wr_index[p])
+        };
+      end
+      if (ref_write[p]) begin
+        cell_d[ref_wr_cmd[p].bank][ref_wr_cmd[p].row] = '{
+            unread: 1'b1,
+            left: '0,
+            mcref: 1'b1,
+            ctx: ref_expect_d[p].ctx,
+            seq: ref_expect_d[p].seq,
+            index: '0
         };
       end
     end
@@ -669,6 +977,8 @@ module mtm_formal_core
   index_t track_index_q;
   word_t track_data_q;
   logic [1:0] track_reads_q;
+  logic track_ring_q;
+  portmap_t track_by_q;
   logic [2:0] track_pipe_q;
   word_t [2:1] track_pipe_data_q;
   port_t [2:0] track_pipe_port_q;
@@ -687,7 +997,7 @@ module mtm_formal_core
     end
     track_read_port = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      track_read[p] = track_valid_q && read[p] && (expect_ctx[p] == track_ctx_q) &&
+      track_read[p] = track_valid_q && read[p] && !read_ref[p] && (expect_ctx[p] == track_ctx_q) &&
           (expect_seq[p] == track_seq_q) && (expect_index[p] == track_index_q);
       track_rewrite[p] = track_valid_q && (track_reads_q == '0) && wr_gnt[p] &&
           wr_req[p].rewrite && (ctx_of(ClassScheduled, port_t'(p)) == track_ctx_q) &&
@@ -706,6 +1016,8 @@ module mtm_formal_core
       track_index_q <= '0;
       track_data_q <= '0;
       track_reads_q <= '0;
+      track_ring_q <= 1'b0;
+      track_by_q <= '0;
       track_pipe_q <= '0;
       track_pipe_data_q <= '0;
       track_pipe_port_q <= '0;
@@ -716,7 +1028,10 @@ module mtm_formal_core
         track_seq_q   <= wr_seq[track_new_port];
         track_index_q <= index_t'(wr_index[track_new_port]);
         track_data_q  <= wr_req[track_new_port].data;
+        track_ring_q  <= (wr_req[track_new_port].cls == ClassBestEffort) &&
+            (ring_left_d[track_new_port] != '0);
       end
+      track_by_q <= track_by_q | track_read;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (track_rewrite[p]) begin
           track_data_q <= wr_req[p].data;
@@ -751,12 +1066,15 @@ module mtm_formal_core
   logic [NumPorts-1:0] second_header_read;
 
   always_comb begin
-    first_queue = queue_of(first_cls_i, new_dest[first_port_i][first_cls_i]);
-    second_queue = queue_of(second_cls_i, new_dest[second_port_i][second_cls_i]);
+    // a multicast frame is tracked in the queue of one of its accepted destinations
+    first_queue = queue_of(first_cls_i, new_multicast[first_port_i][first_cls_i] ? first_dest_i :
+                           new_dest[first_port_i][first_cls_i]);
+    second_queue = queue_of(second_cls_i, new_multicast[second_port_i][second_cls_i] ?
+                            second_dest_i : new_dest[second_port_i][second_cls_i]);
     first_new = first_pick_i && !first_valid_q && new_frame[first_port_i][first_cls_i] &&
-        !new_multicast[first_port_i][first_cls_i];
+        (!new_multicast[first_port_i][first_cls_i] || alloc_q.dests[first_dest_i]);
     second_new = second_pick_i && !second_valid_q && new_frame[second_port_i][second_cls_i] &&
-        !new_multicast[second_port_i][second_cls_i];
+        (!new_multicast[second_port_i][second_cls_i] || alloc_q.dests[second_dest_i]);
     if (first_valid_q) begin
       second_new = second_new && (second_queue == first_queue_q);
     end else begin
@@ -766,9 +1084,11 @@ module mtm_formal_core
           (first_port_i < second_port_i);
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      first_header_read[p] = first_valid_q && read[p] && read_header[p] &&
+      first_header_read[p] = first_valid_q && read[p] && frame_start[p] &&
+          (read_queue[p] == first_queue_q) &&
           (expect_ctx[p] == first_ctx_q) && (expect_seq[p] == first_seq_q);
-      second_header_read[p] = second_valid_q && read[p] && read_header[p] &&
+      second_header_read[p] = second_valid_q && read[p] && frame_start[p] &&
+          (read_queue[p] == first_queue_q) &&
           (expect_ctx[p] == second_ctx_q) && (expect_seq[p] == second_seq_q);
     end
   end
@@ -901,6 +1221,11 @@ module mtm_formal_core
         if (read[p]) begin
           ReadWrittenWord : assert (read_ok[p]);
         end
+        if (ref_write[p]) begin
+          RefOnFreeWord :
+          assert (ref_expect_d[p].valid &&
+                  !cell_q[ref_wr_cmd[p].bank][ref_wr_cmd[p].row].unread);
+        end
         if (be_idle_return[p]) begin
           IdleReturnWhenIdle :
           assert (be_idle[p] && read_at_q[p].pool &&
@@ -911,7 +1236,11 @@ module mtm_formal_core
 
       if (checking && Check[4]) begin
         if (track_read[p]) begin
-          TrackedReadOnce : assert (track_reads_q == '0);
+          TrackedReadOnce : assert (track_ring_q ? !track_by_q[p] : (track_reads_q == '0));
+        end
+        if (clear_q[p].valid && track_valid_q && track_ring_q && ring_ctx_q[p] == track_ctx_q &&
+            ring_seq_q[p] == track_seq_q) begin
+          TrackedRingNotPassed : assert (track_by_q[p]);
         end
       end
 
@@ -936,12 +1265,12 @@ module mtm_formal_core
 
       // pool segment holders
       if (checking && Check[5]) begin
-        if (wr_cmd[p].en && pool_bank(wr_cmd[p].bank)) begin
+        if (wr_cmd[p].en && pool_bank(wr_cmd[p].bank) && !ring_bank(ring_size, wr_cmd[p].bank)) begin
           WriteOwnSegment :
           assert (wr_req[p].cls == ClassBestEffort && seg_held_q[seg_of_bank(wr_cmd[p].bank)] &&
                   seg_owner_q[seg_of_bank(wr_cmd[p].bank)] == wr_dest[p]);
         end
-        if (read[p] && pool_bank(read_place[p].bank)) begin
+        if (read[p] && !read_ring[p] && pool_bank(read_place[p].bank)) begin
           ReadOwnSegment :
           assert (read_cls_i[p] == ClassBestEffort && seg_held_q[seg_of_bank(read_place[p].bank)] &&
                   seg_owner_q[seg_of_bank(read_place[p].bank)] == port_t'(p));
@@ -973,6 +1302,15 @@ module mtm_formal_core
           if (o > p && wr_cmd[p].en && wr_cmd[o].en) begin
             OneWritePerBank : assert (wr_cmd[p].bank != wr_cmd[o].bank);
           end
+          if (ref_write[p] && rd_cmd_q[o].en) begin
+            NoRefOnReadBank : assert (ref_wr_cmd[p].bank != rd_cmd_q[o].bank);
+          end
+          if (ref_write[p] && wr_cmd[o].en) begin
+            RefBesideWrite : assert (ref_wr_cmd[p].bank != wr_cmd[o].bank);
+          end
+          if (o > p && ref_write[p] && ref_write[o]) begin
+            OneRefPerBank : assert (ref_wr_cmd[p].bank != ref_wr_cmd[o].bank);
+          end
           if (o > p && wr_cmd[p].en && wr_cmd[o].en && wr_cmd[p].bank == wr_cmd[o].bank) begin
             OneQueuePerBank :
             assert (queue_of(wr_req[p].cls, wr_dest[p]) == queue_of(wr_req[o].cls, wr_dest[o]));
@@ -985,6 +1323,7 @@ module mtm_formal_core
   always_ff @(posedge clk_i) begin
     if (checking && Check[5] && pool_grant) begin
       GrantFreeSegment : assert (pool_free_valid && !seg_held_q[pool_free_seg]);
+      GrantOutsideRing : assert (!ring_claims(ring_size, pool_free_seg));
     end
     if (checking && Check[2] && pool_grant) begin
       for (int unsigned s = 0; s < NumPoolSegs; s++) begin
@@ -1028,6 +1367,110 @@ module mtm_formal_core
     end
   end
 
+  // ring rules
+  logic ring_checking;
+  ring_vpos_t ring_release;
+  logic [NumPorts-1:0][WaitW-1:0] ref_wait_q;
+
+  assign ring_checking = checking && Check[6];
+  assign ring_release = ring_rsv - ring_status.words;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_wait_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumPorts; d++) begin
+        if (ref_expect_q[d].valid && !ref_write[d]) begin
+          if (ref_wait_q[d] != '1) begin
+            ref_wait_q[d] <= ref_wait_q[d] + 1'b1;
+          end
+        end else begin
+          ref_wait_q[d] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    // descriptors and ring positions follow the decisions and the clears
+    if (ring_checking) begin
+      RingRsvExact : assert (ring_rsv == ring_rsv_q);
+      RingReleaseExact : assert (ring_release == ring_release_q);
+      if (ring_alloc.valid) begin
+        DescInOrder : assert (desc_next == desc_alloc_q && !desc_q[desc_alloc_q].used);
+      end
+      if (alloc_q.valid) begin
+        AllocAnswered : assert (mc_new != '0);
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check_ring
+    always_ff @(posedge clk_i) begin
+      if (ring_checking) begin
+        if (mc_new[p]) begin
+          MulticastAllocated : assert (alloc_q.valid);
+        end
+        if (ref_write[p]) begin
+          RefWordRight :
+          assert (ref_wr_data[p] == ref_word(ref_expect_d[p].desc, ref_expect_d[p].vpos));
+          if (pool_bank(ref_wr_cmd[p].bank)) begin
+            RefOwnSegment :
+            assert (!ring_bank(ring_size, ref_wr_cmd[p].bank) &&
+                    seg_held_q[seg_of_bank(ref_wr_cmd[p].bank)] &&
+                    seg_owner_q[seg_of_bank(ref_wr_cmd[p].bank)] == port_t'(p));
+          end else begin
+            RefOwnBank :
+            assert (bank_of_queue(ref_wr_cmd[p].bank, queue_of(ClassBestEffort, port_t'(p))));
+          end
+        end
+        // ring banks take exactly the words of multicast frames
+        if (wr_cmd[p].en && !wr_req[p].rewrite && wr_req[p].cls == ClassBestEffort &&
+            ring_writer_d[p]) begin
+          RingWriteInRing : assert (ring_bank(ring_size, wr_cmd[p].bank));
+        end
+        if (wr_cmd[p].en && ring_bank(ring_size, wr_cmd[p].bank)) begin
+          RingBankOnlyRing :
+          assert (wr_req[p].cls == ClassBestEffort && ring_writer_d[p]);
+        end
+        if (clear_q[p].valid) begin
+          ClearOfSetBit : assert (desc_q[clear_q[p].desc].used && desc_q[clear_q[p].desc].bits[p]);
+        end
+      end
+      if (checking && Check[3]) begin
+        RefInBound : assert (ref_wait_q[p] < WaitW'(GrantBound));
+      end
+    end
+
+    // ring reads of different egresses never meet in one bank
+    for (genvar o = p + 1; o < NumPorts; o++) begin : g_pair
+      always_ff @(posedge clk_i) begin
+        if (ring_checking && rd_cmd_q[p].en && rd_cmd_q[o].en) begin
+          ReadsApart : assert (rd_cmd_q[p].bank != rd_cmd_q[o].bank);
+        end
+      end
+    end
+  end
+
+  // a ring word that a destination has still to read lies before the ring reservation position
+  // and not before the release position
+  if (RingOn) begin : g_ring_words
+    for (genvar j = 0; j < RingBanks; j++) begin : g_bank
+      for (genvar r = 0; r < BankWords; r++) begin : g_row
+        ring_vpos_t offset;
+
+        assign offset = ring_vpos_t'((r * RingBanks + j) - int'(ring_release)) &
+            ring_vpos_t'(RingWords - 1);
+
+        always_ff @(posedge clk_i) begin
+          if (ring_checking && ring_set_q && cell_q[NumBanks-RingBanks+j][r].left != '0) begin
+            RingFreedRead : assert (offset < ring_status.words);
+          end
+        end
+      end
+    end
+  end
+
   // A segment is released while a write of its queue lands in the segment that continues it.
   logic release_beside_write;
 
@@ -1058,6 +1501,13 @@ module mtm_formal_core
       IdleReturn : cover (be_idle_return != '0);
       SegmentReused : cover (pool_grant && seg_used_q[pool_free_seg]);
       ReleaseBesideWrite : cover (release_beside_write);
+      ReferenceWritten : cover (ref_write != '0);
+      RingWordRead : cover (read[0] && read_ring[0]);
+      RingFrameCleared : cover (clear_q[0].valid);
+      BothCleared : cover (clear_q[0].valid && clear_q[1].valid);
+      RingFrameFreed : cover (desc_freed);
+      RingSecondFrame : cover (alloc_q.valid && alloc_q.vpos != '0);
+      RingWrapped : cover (alloc_q.valid && int'(alloc_q.vpos) >= RingWords);
     end
   end
 
