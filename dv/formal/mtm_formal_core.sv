@@ -49,6 +49,7 @@ module mtm_formal_core
   localparam int unsigned RingBanks = ring_banks(RingSet);
   localparam int unsigned RingWords = ring_words(RingSet);
   localparam bit RingOn = RingBanks != 0;
+  localparam int unsigned DetourSegs = NumPoolSegs - RingBanks / FixedBanks;
 
   typedef logic [SeqW-1:0] seq_t;
   typedef logic [IndexW-1:0] index_t;
@@ -1357,8 +1358,11 @@ module mtm_formal_core
           TrackedNotPassed : assert (track_reads_q == 2'd1);
         end
       end
-      if (checking && Check[0]) begin
+      // the room rule also belongs to the segment rules, whose tasks run deeper
+      if (checking && (Check[0] || Check[5])) begin
         RoomBound : assert (int'(vpos_t'(rsv_ptr[q] - base_q[q])) <= room_limit);
+      end
+      if (checking && Check[0]) begin
         FrontierBehindRsvPtr :
         assert (vpos_t'(frontier[q] - base_q[q]) <= vpos_t'(rsv_ptr[q] - base_q[q]));
         ReadBehindFrontier :
@@ -1405,6 +1409,24 @@ module mtm_formal_core
     end
   end
 
+  // oldest descriptor in use that still waits for each destination
+  desc_t [NumPorts-1:0] clear_next;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      logic found;
+      found = 1'b0;
+      clear_next[p] = desc_oldest_q;
+      for (int unsigned i = 0; i < NumDescs; i++) begin
+        if (!found && desc_q[desc_t'(desc_oldest_q + desc_t'(i))].used &&
+            desc_q[desc_t'(desc_oldest_q + desc_t'(i))].bits[p]) begin
+          found = 1'b1;
+          clear_next[p] = desc_t'(desc_oldest_q + desc_t'(i));
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_check_ring
     always_ff @(posedge clk_i) begin
       if (ring_checking) begin
@@ -1435,6 +1457,7 @@ module mtm_formal_core
         end
         if (clear_q[p].valid) begin
           ClearOfSetBit : assert (desc_q[clear_q[p].desc].used && desc_q[clear_q[p].desc].bits[p]);
+          ClearInOrder : assert (clear_q[p].desc == clear_next[p]);
         end
       end
       if (checking && Check[3]) begin
@@ -1495,19 +1518,34 @@ module mtm_formal_core
       LongWait : cover (wait_q[0] == WaitW'(GrantBound - 1));
       PoolWordRead : cover (read[0] && pool_bank(read_place[0].bank));
       DetourEntered : cover (leave != '0);
-      NextSegmentFollowed : cover (follow_next != '0);
       ReturnFollowed : cover (follow_return != '0);
       SegmentReleased : cover (be_read_evt[0].seg_free);
       IdleReturn : cover (be_idle_return != '0);
       SegmentReused : cover (pool_grant && seg_used_q[pool_free_seg]);
-      ReleaseBesideWrite : cover (release_beside_write);
-      ReferenceWritten : cover (ref_write != '0);
-      RingWordRead : cover (read[0] && read_ring[0]);
-      RingFrameCleared : cover (clear_q[0].valid);
-      BothCleared : cover (clear_q[0].valid && clear_q[1].valid);
-      RingFrameFreed : cover (desc_freed);
-      RingSecondFrame : cover (alloc_q.valid && alloc_q.vpos != '0);
-      RingWrapped : cover (alloc_q.valid && int'(alloc_q.vpos) >= RingWords);
+    end
+  end
+
+  if (RingOn) begin : g_ring_reach
+    always_ff @(posedge clk_i) begin
+      if (checking) begin
+        ReferenceWritten : cover (ref_write != '0);
+        RingWordRead : cover (read[0] && read_ring[0]);
+        RingFrameCleared : cover (clear_q[0].valid);
+        OtherEgressCleared : cover (clear_q[1].valid);
+        RingFrameFreed : cover (desc_freed);
+        RingSecondFrame : cover (alloc_q.valid && alloc_q.vpos != '0);
+        RingWrapped : cover (alloc_q.valid && int'(alloc_q.vpos) >= RingWords);
+      end
+    end
+  end
+
+  // a continuation to the next segment needs two segments outside the ring
+  if (DetourSegs > 1) begin : g_two_segs
+    always_ff @(posedge clk_i) begin
+      if (checking) begin
+        NextSegmentFollowed : cover (follow_next != '0);
+        ReleaseBesideWrite : cover (release_beside_write);
+      end
     end
   end
 
