@@ -23,3 +23,23 @@ bind mtm_top mtm_core_checker u_core_checker (
     .ring_rsv_i       (ring_rsv),
     .ring_status_i    (ring_status)
 );
+
+bind mtm_top mtm_ring_checker u_ring_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_n),
+    .wr_req_i      (wr_req),
+    .wr_cmd_i      (wr_cmd),
+    .rd_cmd_i      (rd_cmd),
+    .be_rsv_rsp_i  (be_rsv_rsp),
+    .pool_grant_i  (pool_grant),
+    .pool_free_seg_i(pool_free_seg),
+    .egr_evt_i     (egr_evt),
+    .ref_wr_cmd_i  (ref_wr_cmd),
+    .ref_wr_data_i (ref_wr_data),
+    .ring_size_i   (ring_size),
+    .ring_rsv_i    (ring_rsv),
+    .ring_status_i (ring_status),
+    .ring_alloc_i  (ring_alloc),
+    .desc_next_i   (desc_next),
+    .desc_clear_i  (desc_clear)
+);

@@ -4,4 +4,5 @@ dv/tb/mtm_tb_pkg.sv
 dv/tb/gate/mtm_tb_gate_pkg.sv
 dv/tb/tb_top.sv
 dv/formal/mtm_core_checker.sv
+dv/formal/mtm_ring_checker.sv
 dv/formal/mtm_core_bind.sv
