@@ -8,5 +8,6 @@ rtl/mtm_reserve_be.sv
 rtl/mtm_reserve.sv
 rtl/mtm_pool.sv
 rtl/mtm_bankarray.sv
+mtm_check_pkg.sv
 mtm_formal_ingress.sv
 mtm_formal_core.sv

@@ -66,6 +66,7 @@ rtl/mtm_reserve.sv ../../rtl/mtm_reserve.sv
 rtl/mtm_pool.sv ../../rtl/mtm_pool.sv
 rtl/mtm_bankarray.sv ../../rtl/mtm_bankarray.sv
 rtl/mtm_assert.svh ../../rtl/mtm_assert.svh
+mtm_check_pkg.sv
 mtm_formal_ingress.sv
 mtm_formal_core.sv
 files.f

@@ -1,5 +1,6 @@
 module mtm_formal_core
   import mtm_pkg::*;
+  import mtm_check_pkg::*;
 #(
     // property groups: 0 words, 1 order, 2 banks, 3 grant bound, 4 tracked value, 5 segments,
     // 6 ring
@@ -135,16 +136,8 @@ module mtm_formal_core
         (int'(bank) < int'(fixed_bank(owner, '0)) + FixedBanks);
   endfunction
 
-  function automatic logic pool_bank(bank_t bank);
-    return int'(bank) >= NumFixedBanks;
-  endfunction
-
   function automatic logic ring_bank(ring_size_e size, bank_t bank);
     return int'(bank) >= NumBanks - int'(ring_banks(size));
-  endfunction
-
-  function automatic seg_t seg_of_bank(bank_t bank);
-    return seg_t'((int'(bank) - NumFixedBanks) >> FixedShift);
   endfunction
 
   function automatic bank_cmd_t place_cmd(queue_t owner, place_t at);
@@ -1266,7 +1259,8 @@ module mtm_formal_core
 
       // pool segment holders
       if (checking && Check[5]) begin
-        if (wr_cmd[p].en && pool_bank(wr_cmd[p].bank) && !ring_bank(ring_size, wr_cmd[p].bank)) begin
+        if (wr_cmd[p].en && pool_bank(wr_cmd[p].bank) &&
+            !(wr_req[p].cls == ClassBestEffort && ring_writer_d[p])) begin
           WriteOwnSegment :
           assert (wr_req[p].cls == ClassBestEffort && seg_held_q[seg_of_bank(wr_cmd[p].bank)] &&
                   seg_owner_q[seg_of_bank(wr_cmd[p].bank)] == wr_dest[p]);
@@ -1406,6 +1400,14 @@ module mtm_formal_core
       if (alloc_q.valid) begin
         AllocAnswered : assert (mc_new != '0);
       end
+      // no queue holds a segment that the ring claims while the ring holds a frame
+      if (ring_alloc.valid) begin
+        for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+          if (ring_claims(ring_size, seg_t'(s))) begin
+            RingAllocNoLent : assert (!seg_held_q[s]);
+          end
+        end
+      end
     end
   end
 
@@ -1438,8 +1440,7 @@ module mtm_formal_core
           assert (ref_wr_data[p] == ref_word(ref_expect_d[p].desc, ref_expect_d[p].vpos));
           if (pool_bank(ref_wr_cmd[p].bank)) begin
             RefOwnSegment :
-            assert (!ring_bank(ring_size, ref_wr_cmd[p].bank) &&
-                    seg_held_q[seg_of_bank(ref_wr_cmd[p].bank)] &&
+            assert (seg_held_q[seg_of_bank(ref_wr_cmd[p].bank)] &&
                     seg_owner_q[seg_of_bank(ref_wr_cmd[p].bank)] == port_t'(p));
           end else begin
             RefOwnBank :
