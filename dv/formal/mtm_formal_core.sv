@@ -1366,11 +1366,18 @@ module mtm_formal_core
   end
 
   // ring rules
+  logic [NumPoolSegs-1:0] claimed_segs;
   logic ring_checking;
   ring_vpos_t ring_release;
   logic [NumPorts-1:0][WaitW-1:0] ref_wait_q;
 
   assign ring_checking = checking && Check[6];
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumPoolSegs; s++) begin
+      claimed_segs[s] = ring_claims(ring_size, seg_t'(s));
+    end
+  end
   assign ring_release = ring_rsv - ring_status.words;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1402,11 +1409,7 @@ module mtm_formal_core
       end
       // no queue holds a segment that the ring claims while the ring holds a frame
       if (ring_alloc.valid) begin
-        for (int unsigned s = 0; s < NumPoolSegs; s++) begin
-          if (ring_claims(ring_size, seg_t'(s))) begin
-            RingAllocNoLent : assert (!seg_held_q[s]);
-          end
-        end
+        RingAllocNoLent : assert ((seg_held_q & claimed_segs) == '0);
       end
     end
   end
