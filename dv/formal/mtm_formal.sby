@@ -21,12 +21,14 @@ bmc: mode bmc
 words: depth 11
 value: depth 12
 order: depth 12
-segs: depth 16
+segs_bmc: depth 16
+segs_bmc_ring1: depth 15
 grant: depth 24
 ring: depth 16
 pdr: mode prove
 cover: mode cover
-cover: depth 26
+reach: depth 26
+reach_ring1: depth 24
 multiclock off
 vcd_sim on
 
