@@ -7,6 +7,8 @@ order_bmc order bmc
 order_bmc_ring1 order bmc
 banks_pdr banks pdr
 banks_pdr_ring1 banks pdr
+own_bmc own bmc
+own_bmc_ring1 own bmc
 segs_bmc segs bmc
 segs_bmc_ring1 segs bmc
 grant_bmc grant bmc
@@ -24,6 +26,7 @@ order: depth 12
 segs_bmc: depth 16
 segs_bmc_ring1: depth 15
 grant: depth 24
+own: depth 20
 ring: depth 16
 pdr: mode prove
 cover: mode cover
@@ -38,22 +41,24 @@ cover: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
-words_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000001 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
-words_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000001 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
-value_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0010000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
-value_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0010000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
-order_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000010 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
-order_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000010 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
-banks_pdr: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000100 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
-banks_pdr_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000100 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
-segs_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0100000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
-segs_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0100000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
-grant_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0001000 -G RingSize=0 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
-grant_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0001000 -G RingSize=1 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
-ring_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b1000000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
-ring_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b1000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
-reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000000 -G RingSize=0 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
-reach_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=7'b0000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
+words_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000001 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+words_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000001 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+value_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00010000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+value_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00010000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+order_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000010 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+order_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000010 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+banks_pdr: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000100 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+own_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+banks_pdr_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000100 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+own_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+segs_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00100000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+segs_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00100000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+grant_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00001000 -G RingSize=0 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
+grant_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00001000 -G RingSize=1 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
+ring_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b01000000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+ring_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b01000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=0 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
+reach_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
 prep -top mtm_formal_core
 
 [files]

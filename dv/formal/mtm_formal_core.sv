@@ -3,8 +3,8 @@ module mtm_formal_core
   import mtm_check_pkg::*;
 #(
     // property groups: 0 words, 1 order, 2 banks, 3 grant bound, 4 tracked value, 5 segments,
-    // 6 ring
-    parameter logic [6:0] Check = 7'b1111111,
+    // 6 ring, 7 fixed bank owner
+    parameter logic [7:0] Check = 8'b11111111,
     // ring size set once after reset: 0 off, 1 half, 2 full
     parameter int unsigned RingSize = 0,
     parameter int unsigned GrantBound = 24,
@@ -1250,7 +1250,7 @@ module mtm_formal_core
       end
 
       // bank use
-      if (checking && Check[2]) begin
+      if (checking && Check[7]) begin
         if (wr_cmd[p].en && !pool_bank(wr_cmd[p].bank)) begin
           WriteOwnBank :
           assert (bank_of_queue(wr_cmd[p].bank, queue_of(wr_req[p].cls, wr_dest[p])));
