@@ -130,10 +130,17 @@ Top-level tests
        takes a new segment, arrival swept over 560 cycles in 10 steps
    * - ``pool_c3``, ``pool_c5``, ``pool_c6``, ``pool_c7``
      - Murphi counterexamples C3, C5, C6 and C7 on full segments (see below)
+   * - ``pool_room_ring``, ``pool_idle_ring``, ``pool_c5_ring``,
+       ``pool_c6_ring``
+     - the same tests with the ring at its reset size R = N, so that detours
+       have 24 segments in the large build and 12 in the small build. The
+       other pool tests take at most four segments and run with the ring
+       off only.
    * - ``hotspot4``, ``hotspot8``
      - the hot-spot workload of Switch Architecture with Banked Multi-port
        Memory, section 4.2, with bias 4 and 8, the same traffic with the pool
-       disabled and enabled: loss with the pool at most half the loss without
+       disabled and enabled: loss with the pool at most half the loss without.
+       Both passes run with the ring at its reset size R = N.
    * - ``ring_order``
      - unicast and multicast frames from several sources to shared
        destinations, every frame in reservation order at each egress
@@ -142,9 +149,12 @@ Top-level tests
        disabled, the queue is full or above the occupancy limit, each counted
        as mc_drop at its egress and matched to a hand count
    * - ``ring_desc``
-     - the ring filled by a stalled destination: frames refused for lack of
-       ring room (ring_drop), which in both product builds comes before the
-       descriptors run out
+     - at R = N and R = N/2 the ring filled behind two stalled destinations
+       by one long frame and minimum frames, once exactly and once to 16
+       words short of full: the first refused frame, ring_drop, frame_in,
+       RING_WATERMARK and DESC_WATERMARK against the figures of the
+       specification. Then one stalled destination holds back the release of
+       every newer frame, and the descriptor index wraps.
    * - ``ring_off``
      - RING_CFG.SIZE = 0: every multicast frame dropped whole and counted,
        every pool segment usable by detours
@@ -155,6 +165,26 @@ Top-level tests
    * - ``ring_broadcast``, ``ring_broadcast_half``
      - a line-rate broadcast from one port for 200,000 cycles at R = N and
        R = N/2: every copy delivered, no underrun
+   * - ``ring_retry``
+     - in each round all ports but one end a multicast frame to one group in
+       the same cycle, so every request but the first meets a pending
+       reference or a request in the pipeline and is retried. A unicast frame
+       into the group and a multicast frame to an overlapping group follow
+       from each port, and the last port sends unicast frames elsewhere.
+       Order at every egress, frame_in per port, no ring_drop or mc_drop, at
+       both ring sizes, two rounds of each with every egress MAC stalled.
+   * - ``ring_resize``
+     - multicast bursts under 40% unicast load, with the ring size changed
+       between bursts through every transition of N, N/2 and 0. Every write
+       taken while POOL_WATERMARK shows that no claimed segment was granted,
+       RING_STATUS after each change, bursts at size 0 counted exactly as
+       ring_drop, every other copy delivered.
+   * - ``ring_detour``
+     - one queue with a unicast detour and references: a reference fills its
+       pool segment, the next one returns the queue to its fixed segment,
+       a unicast frame follows there, another detours above a threshold of 0,
+       and a reference and a frame follow in the second segment. Order at the
+       egress, POOL_STATUS after each step, no drop.
    * - ``ring_review5``
      - design review case 5: two broadcast sources and long unicast frames to
        one destination, no staging_full and every port reserving in each
@@ -186,6 +216,28 @@ frame's counter is one its decision allows. The directed pool tests space
 their frames so that each decision is exact and compare it with a hand
 calculation. Under the random loads of ``uniform90`` and the hot-spot tests
 the write contention breaks the windows, so only the counts are checked there.
+
+Ring decisions
+--------------
+
+The model checks the ring at the level of frames. Every copy must leave its
+destination intact and in its flow's order, rounds separated by their
+decisions must leave every egress in order, and two multicast frames sent at
+two common egress ports must leave both in the same order, because a
+multicast frame takes its place in every accepted queue in the cycle of its
+decision. DESC_WATERMARK must never exceed the ring words divided by the 17
+words of a minimum frame (481 in the large build, 240 in the small build).
+
+The descriptor table holds 512 (256) entries, more than the 481 (240)
+minimum frames that fill a ring of N banks, so in the product builds a
+frame always finds the ring full before the descriptors run out. The
+descriptor-full branch of the reservation rules is reached only in
+``unit_reserve`` and ``unit_pool``, whose models fill the table directly.
+The room rule for a reference is reached only together with the reference
+limit: a queue below 1024 words of occupancy always has at least one fixed
+word free, because every unreleased fixed word lies between its release and
+reservation positions. ``ring_dest_drop`` therefore meets both causes in the
+same frame.
 
 The protocol model's counterexamples are scaled to 1024-word segments as
 follows. C3 uses 768 fixed words, a detour of 1023 words, a frame that

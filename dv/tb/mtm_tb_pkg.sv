@@ -706,6 +706,9 @@ package mtm_tb_pkg;
   localparam int RingSizeFull = 2;
   localparam int RingWatermarkMask = 'h3FFF;
   localparam int DescWatermarkMask = 'h3FF;
+  localparam int RingMinFrameWords = (MinFrameBytes + WordBytes - 1) / WordBytes + 1;
+  localparam int DescLimit = (NumPorts * BankWords / RingMinFrameWords < NumDescs) ?
+      NumPorts * BankWords / RingMinFrameWords : NumDescs;
 
   function automatic int ring_banks_of(int size);
     return (size == RingSizeFull) ? NumPorts : (size == RingSizeHalf) ? NumPorts / 2 : 0;
@@ -993,6 +996,10 @@ package mtm_tb_pkg;
     // the exact rules are checked only where the decision windows hold, see the tests
     bit strict = 1;
     int segs_avail;
+
+    // segments left to the queues by the ring, each from its cycle on
+    longint ring_time[$];
+    int ring_avail[$];
     int status_low;
     int status_high;
     int decided;
@@ -1016,7 +1023,9 @@ package mtm_tb_pkg;
         quiet_since[p] = 0;
       end
       egress_en = '1;
-      segs_avail = PoolSegs - ring_banks_of(RingSizeFull) / FixedBanks;
+      ring_time.delete();
+      ring_avail.delete();
+      ring_size(-1000000, RingSizeFull);
       cfg_time.delete();
       cfg_enable.delete();
       cfg_threshold.delete();
@@ -1052,8 +1061,29 @@ package mtm_tb_pkg;
     endfunction
 
     // the ring claims the highest segments, which detours never get
-    function void ring_size(int size);
+    function void ring_size(longint t, int size);
       segs_avail = PoolSegs - ring_banks_of(size) / FixedBanks;
+      ring_time.push_back(t);
+      ring_avail.push_back(segs_avail);
+    endfunction
+
+    // a size change seen at its response applies from that cycle, two cycles of margin either way
+    function void avail_range(longint first, longint last, output int low, output int high);
+      longint from;
+      longint to;
+      low  = PoolSegs;
+      high = 0;
+      foreach (ring_time[i]) begin
+        from = ring_time[i] - 2;
+        to   = (i + 1 < ring_time.size()) ? ring_time[i+1] + 2 : last;
+        if (from > last || to < first) continue;
+        if (ring_avail[i] < low) low = ring_avail[i];
+        if (ring_avail[i] > high) high = ring_avail[i];
+      end
+      if (high < low) begin
+        low  = segs_avail;
+        high = segs_avail;
+      end
     endfunction
 
     // A reference takes one word of its queue outside the placement model, so the queue is
@@ -1144,6 +1174,8 @@ package mtm_tb_pkg;
       int records;
       int free_low;
       int free_high;
+      int avail_low;
+      int avail_high;
       int boundary[$];
 
       f.processed = 1;
@@ -1196,6 +1228,7 @@ package mtm_tb_pkg;
           (recent[i].outcomes & ((1 << PlaceDetour) | (1 << PlaceContinue))) != 0)
         granted++;
 
+      avail_range(f.ready, f.deadline, avail_low, avail_high);
       foreach (q.frames[i])
       if (q.frames[i].vpos >= r_low && q.frames[i].vpos <= r_high) boundary.push_back(q.frames[i].vpos);
       if (r_high >= q.rsv) boundary.push_back(q.rsv);
@@ -1208,8 +1241,8 @@ package mtm_tb_pkg;
           held = q.held(boundary[b]);
           fixed_free = SegWords - (q.fixed_count - q.fixed_released(boundary[b]));
           records = q.records(boundary[b]);
-          free_low = segs_avail - held - others_max - pending;
-          free_high = segs_avail - held - others_min + granted;
+          free_low = avail_low - held - others_max - pending;
+          free_high = avail_high - held - others_min + granted;
           outcomes |= decide(q.in_pool, q.offset, f.words, cfg_enable[c], cfg_threshold[c],
                              occupancy, SegWords * (1 + held), fixed_free, records, free_low > 0);
           outcomes |= decide(q.in_pool, q.offset, f.words, cfg_enable[c], cfg_threshold[c],
@@ -1217,8 +1250,8 @@ package mtm_tb_pkg;
         end
         // the queue may have gone back to its fixed segment in the window
         if (idle_maybe) begin
-          free_low = segs_avail - others_max - pending;
-          free_high = segs_avail - others_min + granted;
+          free_low = avail_low - others_max - pending;
+          free_high = avail_high - others_min + granted;
           outcomes |= decide(0, 0, f.words, cfg_enable[c], cfg_threshold[c], 0, SegWords, SegWords,
                              0, free_low > 0);
           outcomes |= decide(0, 0, f.words, cfg_enable[c], cfg_threshold[c], 0, SegWords, SegWords,
@@ -1299,6 +1332,9 @@ package mtm_tb_pkg;
     function void check_status(longint t, int value);
       int low = 0;
       int high = 0;
+      int avail_low;
+      int avail_high;
+      avail_range(t - 4, t, avail_low, avail_high);
       foreach (queues[q]) begin
         low += queues[q].held_min(presenting[q], egress_en[q]);
         high += queues[q].held_max(t - 2 - IdleSlack);
@@ -1309,7 +1345,7 @@ package mtm_tb_pkg;
         low--;
       foreach (staged[i]) if (staged[i].ready <= t) high++;
       if (low < 0) low = 0;
-      if (high > segs_avail) high = segs_avail;
+      if (high > avail_high) high = avail_high;
       if (value < low || value > high)
         mtm_log::error($sformatf("POOL_STATUS shows %0d segments in use, the model allows %0d to %0d",
                                  value, low, high));
@@ -1363,6 +1399,11 @@ package mtm_tb_pkg;
     portmap_t mc_skip[int unsigned];
     bit mc_loss_allowed;
 
+    // multicast copies in the order each egress sent them
+    mtm_mc_frame mc_order[NumPorts][$];
+    int mc_pos[longint];
+    int merge_pairs;
+
     // frames of one round are reserved before any frame of the next one ends at its ingress,
     // so each egress must send the rounds in order
     int round_now = -1;
@@ -1403,12 +1444,15 @@ package mtm_tb_pkg;
       mc_by_id.delete();
       mc_all.delete();
       by_copy.delete();
+      foreach (mc_order[p]) mc_order[p].delete();
+      mc_pos.delete();
+      merge_pairs = 0;
       foreach (last_round[p]) last_round[p] = -1;
     endfunction
 
-    function void set_ring_size(int size);
+    function void set_ring_size(int size, longint t);
       ring_size = size;
-      pool.ring_size(size);
+      pool.ring_size(t, size);
     endfunction
 
     static function longint copy_key(int unsigned id, int port);
@@ -1782,8 +1826,42 @@ package mtm_tb_pkg;
                        ));
       if (e.cls && e.ingress_error) errored_sched_out[e.dst]++;
       e.data.delete();
-      if (e.mc != null) copy_resolved(e, frame.end_cycle);
-      else pool.deliver(e.id, frame.end_cycle);
+      if (e.mc != null) begin
+        mc_pos[copy_key(e.id, e.dst)] = mc_order[e.dst].size();
+        mc_order[e.dst].push_back(e.mc);
+        copy_resolved(e, frame.end_cycle);
+      end else begin
+        pool.deliver(e.id, frame.end_cycle);
+      end
+    endfunction
+
+    // A multicast frame takes its place in every accepted queue in one cycle, so two frames sent
+    // at two common egress ports leave both in the same order.
+    function void check_merge_order();
+      int errors = 0;
+      int last;
+      int pos;
+      merge_pairs = 0;
+      for (int d = 0; d < NumPorts; d++) begin
+        for (int x = 0; x < NumPorts; x++) begin
+          if (x == d) continue;
+          last = -1;
+          foreach (mc_order[d][i]) begin
+            if (!mc_pos.exists(copy_key(mc_order[d][i].id, x))) continue;
+            pos = mc_pos[copy_key(mc_order[d][i].id, x)];
+            if (x > d) merge_pairs++;
+            if (pos < last) begin
+              if (errors++ < 5)
+                mtm_log::error($sformatf(
+                               "multicast frame %0d left egress %0d after frame %0d, and egress %0d before it",
+                               mc_order[d][i].id, d, mc_order[x][last].id, x));
+            end else begin
+              last = pos;
+            end
+          end
+        end
+      end
+      if (errors > 5) mtm_log::error($sformatf("%0d multicast merge order violations", errors));
     endfunction
 
     // at the end of a test, with every counter read over APB
@@ -1815,6 +1893,7 @@ package mtm_tb_pkg;
       int mc_missing;
 
       pool.flush();
+      check_merge_order();
       foreach (missing_be[p]) begin
         place_missing[p] = 0;
         pool_only[p] = 0;
@@ -2281,7 +2360,7 @@ package mtm_tb_pkg;
       if (!txn.check) begin
         if (txn.write && addr == RegRingCfg && txn.strb == 4'hF && !txn.slverr &&
             txn.wdata[1:0] != 2'd3)
-          model.set_ring_size(int'(txn.wdata[1:0]));
+          model.set_ring_size(int'(txn.wdata[1:0]), now);
         return;
       end
       if (txn.write && txn.strb != 4'hF) expect_error = 1;
@@ -2323,7 +2402,7 @@ package mtm_tb_pkg;
             mtm_log::error("RING_CFG write answered without waiting for the reservation pipeline");
           if (int'(txn.wdata[1:0]) == model.ring_size || !txn.slverr) expect_error = 0;
           else expect_error = 1;
-          if (!txn.slverr) model.set_ring_size(int'(txn.wdata[1:0]));
+          if (!txn.slverr) model.set_ring_size(int'(txn.wdata[1:0]), now);
         end
         if (txn.write && txn.strb != 4'hF) max_waits = 3;
         expect_data = word_t'(model.ring_size);
@@ -2338,9 +2417,10 @@ package mtm_tb_pkg;
         if (!txn.write && addr == RegRingWatermark && int'(txn.rdata[13:0]) > NumPorts * BankWords)
           mtm_log::error($sformatf("RING_WATERMARK %0d above %0d words", txn.rdata[13:0],
                                    NumPorts * BankWords));
-        if (!txn.write && addr == RegDescWatermark && int'(txn.rdata[9:0]) > NumDescs)
+        // every descriptor in use holds a frame of at least 17 ring words
+        if (!txn.write && addr == RegDescWatermark && int'(txn.rdata[9:0]) > DescLimit)
           mtm_log::error($sformatf("DESC_WATERMARK %0d above %0d descriptors", txn.rdata[9:0],
-                                   NumDescs));
+                                   DescLimit));
       end else if (addr == RegPoolStatus) begin
         if (txn.write) expect_error = 1;
         if (!txn.write && !expect_error) model.pool.check_status(now, int'(txn.rdata));

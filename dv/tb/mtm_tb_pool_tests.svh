@@ -93,6 +93,11 @@
     while (env.now < cycle) @(posedge clk);
   endtask
 
+  // segments that detours can take with the ring size in force
+  function automatic int pool_segs_free();
+    return env.model.pool.segs_avail;
+  endfunction
+
   // windows of the model past, so that the next frames are decided alone
   task automatic settle(mtm_frame frames[$]);
     wait_ingress_idle();
@@ -101,10 +106,13 @@
   endtask
 
   // Every queue outside skip takes pool segments, two each and three for the first extra ones,
-  // with its egress held. Each holder is fed by the next port up. A holder sends 17 + 2 x 382
+  // with its egress held. Holders are dropped from the top while they would need more than the
+  // segments asked for. Each holder is fed by the next port up. A holder sends 17 + 2 x 382
   // words into its fixed segment, then 382-word frames that detour above the threshold and go on
   // into new segments at each segment end. Frames that take a segment are spaced 160 cycles
   // apart so that their decision windows never meet.
+  int fill_holders[$];
+
   task automatic fill_pool(portmap_t skip, int segments, ref mtm_frame held[$]);
     int holders[$];
     int extra;
@@ -112,6 +120,8 @@
     mtm_frame frame;
 
     for (int q = 0; q < NumPorts; q++) if (!skip[q]) holders.push_back(q);
+    while (2 * holders.size() > segments) void'(holders.pop_back());
+    fill_holders = holders;
     extra = segments - 2 * holders.size();
     if (extra < 0 || extra > holders.size())
       $fatal(1, "fill_pool: %0d segments for %0d holders", segments, holders.size());
@@ -311,8 +321,8 @@
     foreach (first[i]) expect_outcome(first[i], outcomes[i]);
 
     // every other segment taken
-    fill_pool(port_bit(queue), PoolSegs - 1, held);
-    expect_pool_status(PoolSegs);
+    fill_pool(port_bit(queue), pool_segs_free() - 1, held);
+    expect_pool_status(pool_segs_free());
 
     // the reader leaves the first fixed words and stops in the pool segment
     egress_enable(port_bit(queue));
@@ -330,7 +340,7 @@
     expect_outcome(dropped, DropPoolFull);
 
     // the last holder drains, its two segments come free
-    holder = NumPorts - 1;
+    holder = fill_holders[fill_holders.size()-1];
     egress_enable(port_bit(holder));
     foreach (held[i]) if (port_index(held[i].dest) == holder) wait_sent(held[i]);
     wait_cycles(500);
@@ -458,7 +468,7 @@
     placed = 0;
     dropped = 0;
     egress_enable('0);
-    fill_pool(port_bit(queue), PoolSegs, held);
+    fill_pool(port_bit(queue), pool_segs_free(), held);
 
     for (int round = 0; round < rounds; round++) begin
       offset = -520 + round * 680 / (rounds - 1);
@@ -634,8 +644,8 @@
 
     // every segment taken, the last one only if the queue gave its segment back
     egress_enable('0);
-    fill_pool(port_bit(queue), PoolSegs, held);
-    expect_pool_status(PoolSegs);
+    fill_pool(port_bit(queue), pool_segs_free(), held);
+    expect_pool_status(pool_segs_free());
 
     // its fixed segment is whole again
     frames.delete();
@@ -688,6 +698,7 @@
       if (pass == 1) begin
         reset_dut(10);
         flush_ingress();
+        if (start_ring_size != RingSizeFull) reg_write(RegRingCfg, word_t'(start_ring_size));
       end
       pool_config(pass == 1, 717);
       // the decision windows do not hold under this much contention, so only the counts are

@@ -277,43 +277,96 @@
     expect_counter(1'b1, q_off, CntFrameOut, 0);
   endtask
 
+  function automatic int ring_words_of(int size);
+    return ring_banks_of(size) * BankWords;
+  endfunction
+
+  // the head frame for which the minimum frames behind it leave exactly room words of the ring
+  function automatic int ring_head_words(int ring_words, int room);
+    for (int head = RingHeadWords; head > RingMinWords; head--)
+      if ((ring_words - head - room) % RingMinWords == 0) return head;
+    return RingHeadWords;
+  endfunction
+
+  // One long frame and minimum frames behind two stalled destinations, until the ring holds all
+  // but room words. Every later frame is refused for lack of ring room.
+  task automatic ring_fill(int size, int room, int extra, ref int total, ref int accepted,
+                           ref int dropped);
+    int ring_words;
+    int head;
+    int fits;
+    int words;
+    int descs;
+    mtm_frame frame;
+    portmap_t dest;
+
+    ring_words = ring_words_of(size);
+    head = ring_head_words(ring_words, room);
+    fits = (ring_words - head - room) / RingMinWords;
+    dest = port_bit(1) | port_bit(2);
+    reg_write(RegRingWatermark, '0);
+    reg_write(RegDescWatermark, '0);
+    stall_egress(dest);
+    mc_must_deliver(send(0, dest, 1'b0, 0, words_bytes(head)));
+    for (int i = 0; i < fits + extra; i++) begin
+      frame = send(0, dest, 1'b0, 0, MinFrameBytes);
+      if (i < fits) mc_must_deliver(frame);
+      else mc_expect(frame, '0, dest);
+    end
+    total += 1 + fits + extra;
+    accepted += 1 + fits;
+    dropped += extra;
+    wait_decided_total(total, 60000);
+    expect_counter(1'b0, 0, CntRingDrop, dropped);
+    expect_counter(1'b0, 0, CntFrameIn, accepted);
+    ring_marks(words, descs);
+    $display("ring of %0d words, head frame of %0d words and %0d of %0d words: watermark %0d words, %0d of %0d descriptors, frame %0d refused first",
+             ring_words, head, fits, RingMinWords, words, descs, NumDescs, fits + 2);
+    if (words != ring_words - room || descs != 1 + fits)
+      mtm_log::error($sformatf("ring watermark %0d words and %0d descriptors, expected %0d and %0d",
+                               words, descs, ring_words - room, 1 + fits));
+    expect_ring_status(size, 1'b0, 1'b0);
+    stall_egress('0);
+    drain();
+    wait_ring_empty();
+  endtask
+
   // The descriptor table covers a full ring of minimum frames, so the ring room runs out first
-  // and the descriptors in use reach their highest number with the ring full. The ring is filled
-  // behind two stalled egress ports, then behind one old frame whose destination stalls while
-  // every newer frame is read, and at last the descriptor index wraps.
+  // and the descriptors in use reach their highest number with the ring full. At each ring size
+  // the ring is filled exactly, then to 16 words short of full, behind two stalled egress ports.
+  // Then one old frame whose destination stalls holds the ring while every newer frame is read,
+  // and at last the descriptor index wraps.
   task automatic test_ring_desc();
     int extra;
     int total;
+    int accepted;
     int words;
     int descs;
     int seen;
     int dropped;
     int wrap;
+    int sizes[2];
     mtm_frame frame;
 
     extra = 8;
     total = 0;
+    accepted = 0;
+    dropped = 0;
+    sizes = '{RingSizeFull, RingSizeHalf};
     env.model.no_loss = 1;
     env.model.mc_loss_allowed = 1;
-    $display("ring of %0d words holds one frame of %0d words and %0d of %0d words, %0d descriptors",
-             NumPorts * BankWords, RingHeadWords, RingLimitFrames - 1, RingMinWords, NumDescs);
-
-    // ring full behind two stalled destinations
-    stall_egress(port_bit(1) | port_bit(2));
-    for (int i = 0; i < RingLimitFrames + extra; i++) begin
-      frame = send(0, port_bit(1) | port_bit(2), 1'b0, 0, (i == 0) ? MaxFrameBytes : MinFrameBytes);
-      if (i < RingLimitFrames) mc_must_deliver(frame);
-      else mc_expect(frame, '0, port_bit(1) | port_bit(2));
+    foreach (sizes[i]) begin
+      ring_config(sizes[i]);
+      ring_fill(sizes[i], 0, extra, total, accepted, dropped);
+      ring_fill(sizes[i], RingMinWords - 1, extra, total, accepted, dropped);
     end
-    total += RingLimitFrames + extra;
+    ring_config(RingSizeFull);
+
+    // a frame in the ring refuses a size change
+    stall_egress(port_bit(1) | port_bit(2));
+    mc_must_deliver(send(0, port_bit(1) | port_bit(2), 1'b0, 0, MaxFrameBytes));
+    total++;
     wait_decided_total(total, 60000);
-    expect_counter(1'b0, 0, CntRingDrop, extra);
-    expect_counter(1'b0, 0, CntFrameIn, RingLimitFrames);
-    ring_marks(words, descs);
-    $display("ring full: watermark %0d words, %0d descriptors", words, descs);
-    if (words != RingLimitWords || descs != RingLimitFrames)
-      mtm_log::error($sformatf("ring watermark %0d words and %0d descriptors, expected %0d and %0d",
-                               words, descs, RingLimitWords, RingLimitFrames));
     expect_ring_status(RingSizeFull, 1'b0, 1'b0);
     ring_config(RingSizeHalf, 1'b1);
     stall_egress('0);
@@ -332,8 +385,9 @@
       else mc_expect(frame, '0, port_bit(2) | port_bit(3));
     end
     total += RingLimitFrames + extra;
+    dropped += extra;
     wait_decided_total(total, 60000);
-    expect_counter(1'b0, 0, CntRingDrop, 2 * extra);
+    expect_counter(1'b0, 0, CntRingDrop, dropped);
     ring_marks(words, descs);
     $display("ring held by its oldest frame: watermark %0d words, %0d descriptors", words, descs);
     if (words != RingLimitWords || descs != RingLimitFrames)
@@ -350,12 +404,9 @@
     total += wrap;
     wait_decided_total(total, 80000);
     ring_finish();
-    read_counter(1'b0, 0, CntRingDrop, dropped);
-    read_counter(1'b0, 0, CntFrameIn, seen);
-    $display("%0d multicast frames, %0d reserved, %0d dropped for lack of ring room", total, seen,
-             dropped);
-    if (dropped != 2 * extra)
-      mtm_log::error($sformatf("ring_drop %0d, expected %0d", dropped, 2 * extra));
+    read_counter(1'b0, 0, CntRingDrop, seen);
+    $display("%0d multicast frames, %0d dropped for lack of ring room", total, seen);
+    if (seen != dropped) mtm_log::error($sformatf("ring_drop %0d, expected %0d", seen, dropped));
   endtask
 
   // R = 0: every multicast frame is dropped whole and counted, and the pool gets every segment
@@ -603,6 +654,273 @@
              run / windows, stalls);
   endtask
 
+  // Multicast requests that meet a pending reference or a request in the pipeline are passed over
+  // and retried. In every round each port but the last ends a multicast frame to one group in the
+  // same cycle, followed by a unicast frame into the group and a multicast frame to a group that
+  // shares a port with it. The last port sends unicast frames outside both groups. The first two
+  // rounds of each ring size run with every egress MAC stalled.
+  task automatic test_ring_retry();
+    int rounds;
+    int sizes[2];
+    int sent[NumPorts];
+    int total;
+    int bystander;
+    int outside;
+    int members[$];
+    portmap_t group;
+    portmap_t second;
+    mtm_frame first[$];
+    mtm_frame frame;
+    longint last;
+    int length;
+    int count;
+
+    rounds = 6;
+    void'($value$plusargs("rounds=%d", rounds));
+    sizes = '{RingSizeFull, RingSizeHalf};
+    bystander = NumPorts - 1;
+    total = 0;
+    foreach (sent[p]) sent[p] = 0;
+    env.model.no_loss = 1;
+    foreach (sizes[part]) begin
+      wait_ring_empty();
+      ring_config(sizes[part]);
+      for (int r = 0; r < rounds; r++) begin
+        stall_egress((r < 2) ? '1 : '0);
+        env.model.round_now++;
+
+        // two groups among the first N - 1 ports that share one port
+        members.delete();
+        for (int p = 0; p < bystander; p++) members.push_back(p);
+        members.shuffle();
+        group = '0;
+        count = $urandom_range(2, 4);
+        for (int k = 0; k < count; k++) group[members[k]] = 1'b1;
+        second = port_bit(members[0]);
+        count = $urandom_range(1, 2);
+        for (int k = 4; k < 4 + count; k++) second[members[k]] = 1'b1;
+        outside = members[6];
+
+        length = random_length(MinFrameBytes, 128);
+        first.delete();
+        for (int p = 0; p < bystander; p++) begin
+          frame = send(p, group, 1'b0, 0, length);
+          frame.phase_ps = 0;
+          mc_must_deliver(frame);
+          first.push_back(frame);
+          frame = send(p, port_bit(members[$urandom_range(0, 1)]), 1'b0, 0,
+                       random_length(MinFrameBytes, 96));
+          env.model.directive[frame.id] = MustDeliver;
+          mc_must_deliver(send(p, second, 1'b0, 0, random_length(MinFrameBytes, 128)));
+          sent[p] += 3;
+        end
+        for (int k = 0; k < 6; k++) begin
+          frame = send(bystander, port_bit(outside), 1'b0, 0, MinFrameBytes);
+          env.model.directive[frame.id] = MustDeliver;
+        end
+        sent[bystander] += 6;
+        total += 3 * bystander + 6;
+        wait_decided_total(total);
+
+        // the first frames of all ports ended in one cycle
+        last = -1;
+        foreach (first[i]) begin
+          if (!env.model.mc_by_id.exists(first[i].id)) continue;
+          if (last >= 0 && env.model.mc_by_id[first[i].id].last_cycle != last)
+            mtm_log::error($sformatf("round %0d: multicast frames to %b did not end in one cycle",
+                                     env.model.round_now, group));
+          last = env.model.mc_by_id[first[i].id].last_cycle;
+        end
+      end
+      stall_egress('0);
+      drain();
+    end
+    ring_finish();
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_counter(1'b0, p, CntFrameIn, sent[p]);
+      expect_counter(1'b0, p, CntRingDrop, 0);
+      expect_counter(1'b1, p, CntMcDrop, 0);
+    end
+    $display("%0d rounds, %0d frames, %0d pairs of multicast frames compared at two egress ports",
+             env.model.round_now + 1, total, env.model.merge_pairs);
+  endtask
+
+  // Multicast bursts under unicast traffic at 40% load, and a size change between bursts once the
+  // ring is empty: N to N/2, to 0, to N, to 0, to N/2, to N. While POOL_WATERMARK stays at or
+  // below the lowest segment that a ring of N banks claims, no claimed segment has been granted,
+  // so every write must be taken. Frames of a burst at size 0 are dropped whole.
+  task automatic test_ring_resize();
+    int plan[7];
+    int bursts;
+    int boundary;
+    int ring_drops[NumPorts];
+    int value;
+    word_t data;
+    mtm_frame burst[$];
+    mtm_frame frame;
+    longint start;
+    bit waiting;
+
+    plan = '{RingSizeFull, RingSizeHalf, RingSizeOff, RingSizeFull, RingSizeOff, RingSizeHalf,
+             RingSizeFull};
+    bursts = 3;
+    boundary = PoolSegs - NumPorts / FixedBanks;
+    foreach (ring_drops[p]) ring_drops[p] = 0;
+    env.model.no_loss = 1;
+    env.model.mc_loss_allowed = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      env.traffic[p] = new(p);
+      env.traffic[p].load_percent = 40;
+      env.traffic[p].add(make_flow(1'b0, 0, DestOthers, '0, 64, 600));
+    end
+    wait_cycles(2000);
+
+    foreach (plan[step]) begin
+      if (step > 0) begin
+        reg_read(RegPoolWatermark, data);
+        if (int'(data[5:0]) > boundary)
+          mtm_log::error($sformatf("POOL_WATERMARK %0d above segment %0d, the size write cannot be predicted",
+                                   data[5:0], boundary));
+        ring_config(plan[step]);
+        expect_ring_status(plan[step], 1'b1, 1'b1);
+      end
+
+      // a burst of multicast frames from every port
+      burst.delete();
+      for (int k = 0; k < bursts; k++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          frame = send(p, random_group(p), 1'b0, 0, random_length(MinFrameBytes, 200));
+          if (plan[step] == RingSizeOff) begin
+            mc_expect(frame, '0, frame.dest);
+            ring_drops[p]++;
+          end else begin
+            mc_must_deliver(frame);
+          end
+          burst.push_back(frame);
+        end
+      end
+
+      // every frame of the burst decided, and every copy sent
+      start = env.now;
+      do begin
+        wait_cycles(32);
+        waiting = 0;
+        foreach (burst[i]) begin
+          if (!env.model.mc_by_id.exists(burst[i].id)) waiting = 1;
+          else if (plan[step] != RingSizeOff && env.model.mc_by_id[burst[i].id].resolved !=
+                   burst[i].dest)
+            waiting = 1;
+        end
+      end while (waiting && env.now < start + 60000);
+      if (waiting) mtm_log::error($sformatf("burst at ring size %0d not sent after 60000 cycles",
+                                            plan[step]));
+      if (plan[step] == RingSizeOff)
+        for (int p = 0; p < NumPorts; p++) wait_counter(1'b0, p, CntRingDrop, ring_drops[p]);
+      wait_ring_empty();
+    end
+
+    stop_traffic();
+    ring_finish();
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_counter(1'b0, p, CntRingDrop, ring_drops[p]);
+      expect_counter(1'b1, p, CntMcDrop, 0);
+    end
+    reg_read(RegPoolWatermark, data);
+    $display("%0d size changes under unicast traffic, %0d multicast frames dropped whole at size 0, at most %0d pool segments in use",
+             $size(plan) - 1, bursts * NumPorts * 2, data[5:0]);
+  endtask
+
+  // A unicast detour and references in one queue. The queue fills its fixed segment to 696 words
+  // and detours into a pool segment up to word 1023. Its MAC then takes every frame but the last
+  // one in the segment, so U is 259. A reference fills the segment, the next one finds the
+  // continuation open and returns it to the fixed segment at offset 696. A unicast frame is placed
+  // there, one above a threshold of 0 detours into a second segment, a reference follows it in that
+  // segment, and a unicast frame after it. Each step is decided before the next one is sent, so
+  // the egress must send them in this order.
+  task automatic test_ring_detour();
+    int queue;
+    int other;
+    int src_uni;
+    int src_mc;
+    int sizes[6];
+    int outcomes[6];
+    int total;
+    mtm_frame frames[$];
+    mtm_frame frame;
+
+    queue = 3;
+    other = 5;
+    src_uni = 1;
+    src_mc = 6;
+    sizes = '{17, 382, 297, 382, 382, 259};
+    outcomes = '{PlaceFixed, PlaceFixed, PlaceFixed, PlaceDetour, PlaceSegment, PlaceSegment};
+    env.model.no_loss = 1;
+    total = 0;
+
+    egress_enable(~port_bit(queue));
+    env.model.round_now++;
+    foreach (sizes[i]) begin
+      frame = send_words(src_uni, queue, sizes[i]);
+      expect_outcome(frame, outcomes[i]);
+      frames.push_back(frame);
+    end
+    total += $size(sizes);
+    wait_decided_total(total);
+    expect_pool_status(1);
+
+    // the MAC takes frames up to the second one in the pool segment
+    egress_enable('1);
+    wait_sent(frames[4]);
+    stall_egress(port_bit(queue));
+    wait_cycles(200);
+
+    // reference at word 1023 of the segment, then one that returns to the fixed segment
+    for (int k = 0; k < 2; k++) begin
+      env.model.round_now++;
+      mc_must_deliver(send(src_mc, port_bit(queue) | port_bit(other), 1'b0, 0, 100 + 20 * k));
+      total++;
+      wait_decided_total(total);
+    end
+
+    // below the threshold with 1023 fixed words free: placed in the fixed segment
+    env.model.round_now++;
+    frames.push_back(send_words(src_uni, queue, 382));
+    total++;
+    wait_decided_total(total);
+    expect_pool_status(1);
+
+    // above a threshold of 0: a second segment, a reference in it and a frame after it
+    pool_config(1, 0);
+    env.model.round_now++;
+    frames.push_back(send_words(src_uni, queue, 200));
+    total++;
+    wait_decided_total(total);
+    expect_pool_status(2);
+    env.model.round_now++;
+    mc_must_deliver(send(src_mc, port_bit(queue) | port_bit(other), 1'b0, 0, 300));
+    total++;
+    wait_decided_total(total);
+    env.model.round_now++;
+    frames.push_back(send_words(src_uni, queue, 100));
+    total++;
+    wait_decided_total(total);
+    expect_pool_status(2);
+    pool_config(1, 717);
+
+    stall_egress('0);
+    ring_finish();
+    wait_cycles(100);
+    expect_pool_status(0);
+    expect_counter(1'b0, src_uni, CntFrameIn, 9);
+    expect_counter(1'b0, src_mc, CntFrameIn, 3);
+    expect_counter(1'b1, queue, CntFrameOut, 12);
+    expect_counter(1'b1, queue, CntMcDrop, 0);
+    for (int p = 0; p < NumPorts; p++) begin
+      expect_counter(1'b0, p, CntBeFull, 0);
+      expect_counter(1'b0, p, CntPoolFull, 0);
+    end
+  endtask
+
   task automatic test_ring(string name);
     case (name)
       "ring_order": test_ring_order();
@@ -613,6 +931,9 @@
       "ring_broadcast": test_ring_broadcast(1'b0);
       "ring_broadcast_half": test_ring_broadcast(1'b1);
       "ring_review5": test_ring_review5();
+      "ring_retry": test_ring_retry();
+      "ring_resize": test_ring_resize();
+      "ring_detour": test_ring_detour();
       default: $fatal(1, "unknown test %0s", name);
     endcase
   endtask

@@ -1,5 +1,7 @@
   // common steps
 
+  int start_ring_size = RingSizeFull;
+
   task automatic wait_cycles(int count);
     repeat (count) @(posedge clk);
   endtask
@@ -870,10 +872,13 @@
     reset_dut(10);
     flush_ingress();
 
-    // the pool tests and the hand placement of the register tests count on every pool segment
-    if (name.substr(0, 4) == "pool_" || name.substr(0, 6) == "hotspot" ||
-        name inside {"regs_traffic", "counters_pool", "reset_regs"})
-      reg_write(RegRingCfg, RingSizeOff);
+    // The pool tests and the hand placement of the register tests run with every pool segment
+    // unless a ring size is given. The hot-spot runs keep the reset size in both passes.
+    start_ring_size = RingSizeFull;
+    if (name.substr(0, 4) == "pool_" || name inside {"regs_traffic", "counters_pool", "reset_regs"})
+      start_ring_size = RingSizeOff;
+    void'($value$plusargs("ring_size=%d", start_ring_size));
+    if (start_ring_size != RingSizeFull) reg_write(RegRingCfg, word_t'(start_ring_size));
 
     case (name)
       "smoke": test_smoke();
@@ -901,7 +906,7 @@
       "hotspot4": test_hotspot(4);
       "hotspot8": test_hotspot(8);
       "ring_order", "ring_dest_drop", "ring_desc", "ring_off", "ring_size", "ring_broadcast",
-          "ring_broadcast_half", "ring_review5":
+          "ring_broadcast_half", "ring_review5", "ring_retry", "ring_resize", "ring_detour":
       test_ring(name);
       default: test_gate(name);
     endcase
