@@ -658,7 +658,8 @@
   // and retried. In every round each port but the last ends a multicast frame to one group in the
   // same cycle, followed by a unicast frame into the group and a multicast frame to a group that
   // shares a port with it. The last port sends unicast frames outside both groups. The first two
-  // rounds of each ring size run with every egress MAC stalled.
+  // rounds of each ring size run with every egress MAC stalled, and hold at most 2 x 2 x (N - 1)
+  // frames of 33 words in the ring.
   task automatic test_ring_retry();
     int rounds;
     int sizes[2];
@@ -686,7 +687,10 @@
       wait_ring_empty();
       ring_config(sizes[part]);
       for (int r = 0; r < rounds; r++) begin
+        // the group ports get two frames from every other port in a round, far above line rate,
+        // so a round that is read starts with an empty ring
         stall_egress((r < 2) ? '1 : '0);
+        if (r >= 2) wait_ring_empty();
         env.model.round_now++;
 
         // two groups among the first N - 1 ports that share one port
