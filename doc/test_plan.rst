@@ -132,10 +132,10 @@ Top-level tests
      - Murphi counterexamples C3, C5, C6 and C7 on full segments (see below)
    * - ``pool_room_ring``, ``pool_idle_ring``, ``pool_c5_ring``,
        ``pool_c6_ring``
-     - the same tests with the ring at its reset size R = N, so that detours
-       have 24 segments in the large build and 12 in the small build. The
-       other pool tests take at most four segments and run with the ring
-       off only.
+     - the same tests with the ring at its reset size R = N and empty, so
+       that the ring lends its segments and detours have all 32 segments in
+       the large build and 16 in the small build. The other pool tests take
+       at most four segments and run with the ring off only.
    * - ``hotspot4``, ``hotspot8``
      - the hot-spot workload of Switch Architecture with Banked Multi-port
        Memory, section 4.2, with bias 4 and 8, the same traffic with the pool
@@ -185,6 +185,12 @@ Top-level tests
        a unicast frame follows there, another detours above a threshold of 0,
        and a reference and a frame follow in the second segment. Order at the
        egress, POOL_STATUS after each step, no drop.
+   * - ``ring_lend``
+     - the ring at N and empty lends its segments: with every other segment
+       held and a descriptor in use a crossing frame is dropped as pool_full,
+       with the ring empty it takes the lowest claimed segment, a multicast
+       frame then finds no ring room (ring_drop), and one is stored again
+       once the queue that held the segment has drained
    * - ``ring_review5``
      - design review case 5: two broadcast sources and long unicast frames to
        one destination, no staging_full and every port reserving in each

@@ -726,6 +726,8 @@ package mtm_tb_pkg;
     mtm_expect copies[NumPorts];
     bit [NumPorts-1:0] sent = '0;
     bit [NumPorts-1:0] resolved = '0;
+    int busy_index = -1;
+    longint busy_end = -1;
 
     function int dest_count();
       return $countones(dest);
@@ -997,9 +999,16 @@ package mtm_tb_pkg;
     bit strict = 1;
     int segs_avail;
 
-    // segments left to the queues by the ring, each from its cycle on
+    // Segments left to the queues while a descriptor is in use, each from its cycle on. While
+    // no descriptor is in use the ring lends its segments and every segment can be granted.
     longint ring_time[$];
     int ring_avail[$];
+
+    // cycles in which a multicast frame may hold a descriptor, open while a copy is unresolved,
+    // and a test's word that one surely does
+    longint mc_from[$];
+    longint mc_to[$];
+    bit ring_held;
     int status_low;
     int status_high;
     int decided;
@@ -1025,6 +1034,9 @@ package mtm_tb_pkg;
       egress_en = '1;
       ring_time.delete();
       ring_avail.delete();
+      mc_from.delete();
+      mc_to.delete();
+      ring_held = 0;
       ring_size(-1000000, RingSizeFull);
       cfg_time.delete();
       cfg_enable.delete();
@@ -1067,23 +1079,53 @@ package mtm_tb_pkg;
       ring_avail.push_back(segs_avail);
     endfunction
 
-    // a size change seen at its response applies from that cycle, two cycles of margin either way
+    function int mc_open(longint from);
+      mc_from.push_back(from);
+      mc_to.push_back(-1);
+      return mc_from.size() - 1;
+    endfunction
+
+    function void mc_close(int index, longint to);
+      if (index >= 0 && index < mc_to.size()) mc_to[index] = to;
+    endfunction
+
+    function bit ring_busy(longint first, longint last);
+      foreach (mc_from[i])
+      if (mc_from[i] <= last && (mc_to[i] < 0 || mc_to[i] + ReleaseSlack >= first)) return 1;
+      return 0;
+    endfunction
+
+    // A size change seen at its response applies from that cycle, two cycles of margin either way.
     function void avail_range(longint first, longint last, output int low, output int high);
       longint from;
       longint to;
+      bit busy;
+      busy = ring_busy(first, last);
       low  = PoolSegs;
       high = 0;
       foreach (ring_time[i]) begin
         from = ring_time[i] - 2;
         to   = (i + 1 < ring_time.size()) ? ring_time[i+1] + 2 : last;
         if (from > last || to < first) continue;
-        if (ring_avail[i] < low) low = ring_avail[i];
-        if (ring_avail[i] > high) high = ring_avail[i];
+        if (busy && ring_avail[i] < low) low = ring_avail[i];
+        if ((ring_held ? ring_avail[i] : PoolSegs) > high) high = ring_held ? ring_avail[i] : PoolSegs;
       end
       if (high < low) begin
-        low  = segs_avail;
-        high = segs_avail;
+        low  = avail_now();
+        high = low;
       end
+    endfunction
+
+    // segments a detour can take now
+    function int avail_now();
+      return (ring_held || ring_busy(now, now)) ? segs_avail : PoolSegs;
+    endfunction
+
+    // a queue may hold a segment that the ring claims, so a multicast frame may find no room
+    function bit lend_possible(longint t);
+      int high = 0;
+      foreach (queues[q]) high += queues[q].held_max(t);
+      return high > segs_avail;
     endfunction
 
     // A reference takes one word of its queue outside the placement model, so the queue is
@@ -1374,6 +1416,7 @@ package mtm_tb_pkg;
     int ing_count[NumPorts][IngCounters];
     int egr_count[NumPorts][EgrCounters];
     int multicast[NumPorts];
+    int ring_lend[NumPorts];
     int expected_from[NumPorts];
     int errored_sched_out[NumPorts];
     int frames_out[NumPorts];
@@ -1432,6 +1475,7 @@ package mtm_tb_pkg;
       foreach (egr_count[p, i]) egr_count[p][i] = 0;
       foreach (multicast[p]) begin
         multicast[p] = 0;
+        ring_lend[p] = 0;
         expected_from[p] = 0;
         errored_sched_out[p] = 0;
         frames_out[p] = 0;
@@ -1464,6 +1508,8 @@ package mtm_tb_pkg;
       mtm_mc_frame f;
       mtm_expect c;
       int unsigned id;
+      bit lend;
+      bit stored;
       id = (e.data.size() >= 6) ? frame_id_bytes(e.data) : 0;
       if (id == 0 || by_id.exists(id) || mc_by_id.exists(id)) begin
         mtm_log::error($sformatf("stimulus frame without a unique identifier: %0s", e.describe()));
@@ -1477,6 +1523,9 @@ package mtm_tb_pkg;
       f.last_cycle = e.last_cycle;
       mc_by_id[id] = f;
       mc_all.push_back(f);
+      lend = ring_size != RingSizeOff && pool.lend_possible(e.last_cycle);
+      if (lend) ring_lend[e.src]++;
+      stored = 0;
       for (int d = 0; d < NumPorts; d++) begin
         if (!dest[d]) continue;
         c = new();
@@ -1493,7 +1542,7 @@ package mtm_tb_pkg;
         c.data = e.data;
         c.round = round_now;
         c.mc = f;
-        c.may_drop = !no_loss || mc_loss_allowed || ring_size == RingSizeOff || !egress_en[d];
+        c.may_drop = !no_loss || mc_loss_allowed || ring_size == RingSizeOff || !egress_en[d] || lend;
         if (mc_deliver.exists(id) && mc_deliver[id][d]) begin
           c.directive = MustDeliver;
           c.may_drop  = 0;
@@ -1512,7 +1561,10 @@ package mtm_tb_pkg;
           c.reference = 1;
           pool.reference(d);
         end
+        if (c.directive != MustSkip) stored = 1;
       end
+      // a frame that no destination can take never holds a descriptor
+      if (stored) f.busy_index = pool.mc_open(e.last_cycle);
 
       for (int i = parked.size() - 1; i >= 0; i--) begin
         if (frame_id(parked[i].words) == id && by_copy.exists(copy_key(id, parked[i].port))) begin
@@ -1712,7 +1764,10 @@ package mtm_tb_pkg;
     endfunction
 
     function void copy_resolved(mtm_expect e, longint end_cycle);
+      longint seen = (end_cycle >= 0) ? end_cycle : pool.now;
       e.mc.resolved[e.dst] = 1;
+      if (seen > e.mc.busy_end) e.mc.busy_end = seen;
+      if (e.mc.resolved == e.mc.dest) pool.mc_close(e.mc.busy_index, e.mc.busy_end);
       if (e.delivered) e.mc.sent[e.dst] = 1;
       if (e.reference) pool.reference_done(e.dst, end_cycle);
       e.reference = 0;
@@ -2030,9 +2085,10 @@ package mtm_tb_pkg;
             mc_high += none_sizes[p][none_sizes[p].size()-1-k];
           end
         end
-        if (no_loss && !mc_loss_allowed && ing_read[p][CntRingDrop] != 0)
-          mtm_log::error($sformatf("ingress %0d dropped %0d multicast frames (ring_drop)", p,
-                                   ing_read[p][CntRingDrop]));
+        // a frame may find the ring without room while a queue holds a lent segment
+        if (no_loss && !mc_loss_allowed && ing_read[p][CntRingDrop] > ring_lend[p])
+          mtm_log::error($sformatf("ingress %0d dropped %0d multicast frames (ring_drop), %0d of them met a lent segment at most",
+                                   p, ing_read[p][CntRingDrop], ring_lend[p]));
         if (ing_read[p][CntSchedFull] < missing_sched[p] ||
             ing_read[p][CntSchedFull] > missing_sched[p] + missing_sched_err_src[p])
           mtm_log::error($sformatf(

@@ -93,9 +93,9 @@
     while (env.now < cycle) @(posedge clk);
   endtask
 
-  // segments that detours can take with the ring size in force
+  // segments that detours can take, every one while the ring is empty
   function automatic int pool_segs_free();
-    return env.model.pool.segs_avail;
+    return env.model.pool.avail_now();
   endfunction
 
   // windows of the model past, so that the next frames are decided alone

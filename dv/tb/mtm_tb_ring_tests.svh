@@ -925,6 +925,92 @@
     end
   endtask
 
+  // The ring at N lends its segments while it is empty. The queues take every segment it does not
+  // claim, and a multicast frame held at a stalled destination keeps a descriptor in use, so a
+  // frame that needs a new segment is dropped as pool_full. Once the ring is empty the same
+  // request takes the lowest claimed segment, a multicast frame then finds no ring room, and after
+  // the queue that holds the segment has drained a multicast frame is stored again.
+  task automatic test_ring_lend();
+    int unclaimed;
+    int holder;
+    int feeder;
+    int src;
+    int total;
+    portmap_t dest;
+    mtm_frame held[$];
+    mtm_frame mine[$];
+    mtm_frame frame;
+    mtm_frame first;
+
+    unclaimed = PoolSegs - NumPorts / FixedBanks;
+    src = 0;
+    dest = port_bit(NumPorts - 2) | port_bit(NumPorts - 1);
+    env.model.no_loss = 1;
+    egress_enable('0);
+    fill_pool('0, unclaimed, held);
+    expect_pool_status(unclaimed);
+    holder = fill_holders[0];
+    feeder = (holder + 1) % NumPorts;
+    if (dest[feeder] || dest[holder] || fill_holders[fill_holders.size()-1] >= NumPorts - 2)
+      $fatal(1, "ring_lend: the multicast destinations hold segments");
+    total = held.size();
+
+    // a descriptor in use, and a crossing frame that finds only claimed segments free
+    egress_enable(dest);
+    stall_egress(port_bit(NumPorts - 2));
+    first = send(src, dest, 1'b0, 0, MaxFrameBytes);
+    mc_must_deliver(first);
+    total++;
+    wait_decided_total(total);
+    env.model.pool.ring_held = 1;
+    for (int k = 0; k < 2; k++) begin
+      frame = send_words(feeder, holder, 382);
+      expect_outcome(frame, PlaceSegment);
+      mine.push_back(frame);
+    end
+    frame = send(feeder, port_bit(holder), 1'b0, 0, MaxFrameBytes);
+    env.model.directive[frame.id] = MustSkip;
+    expect_outcome(frame, DropPoolFull);
+    total += 2;
+    expect_pool_status(unclaimed);
+    expect_counter(1'b0, feeder, CntPoolFull, 1);
+
+    // the ring empties and lends the lowest claimed segment
+    stall_egress('0);
+    env.model.pool.ring_held = 0;
+    wait_ring_empty();
+    wait_cycles(100);
+    frame = send_words(feeder, holder, 382);
+    expect_outcome(frame, PlaceContinue);
+    mine.push_back(frame);
+    total++;
+    expect_pool_status(unclaimed + 1);
+
+    // no ring room while the segment is lent
+    frame = send(src, dest, 1'b0, 0, 200);
+    mc_expect(frame, '0, dest);
+    total++;
+    wait_decided_total(total);
+    expect_counter(1'b0, src, CntRingDrop, 1);
+
+    // the holder drains and gives back its three segments
+    egress_enable(dest | port_bit(holder));
+    foreach (held[i]) if (port_index(held[i].dest) == holder) wait_sent(held[i]);
+    foreach (mine[i]) wait_sent(mine[i]);
+    wait_cycles(500);
+    expect_pool_status(unclaimed - 2);
+    mc_must_deliver(send(src, dest, 1'b0, 0, 300));
+    total++;
+    wait_decided_total(total);
+
+    pool_finish();
+    wait_ring_empty();
+    expect_counter(1'b0, src, CntRingDrop, 1);
+    expect_counter(1'b0, src, CntFrameIn, 2);
+    expect_counter(1'b0, feeder, CntPoolFull, 1);
+    expect_counter(1'b1, NumPorts - 2, CntFrameOut, 2);
+  endtask
+
   task automatic test_ring(string name);
     case (name)
       "ring_order": test_ring_order();
@@ -938,6 +1024,7 @@
       "ring_retry": test_ring_retry();
       "ring_resize": test_ring_resize();
       "ring_detour": test_ring_detour();
+      "ring_lend": test_ring_lend();
       default: $fatal(1, "unknown test %0s", name);
     endcase
   endtask

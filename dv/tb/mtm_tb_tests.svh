@@ -906,7 +906,8 @@
       "hotspot4": test_hotspot(4);
       "hotspot8": test_hotspot(8);
       "ring_order", "ring_dest_drop", "ring_desc", "ring_off", "ring_size", "ring_broadcast",
-          "ring_broadcast_half", "ring_review5", "ring_retry", "ring_resize", "ring_detour":
+          "ring_broadcast_half", "ring_review5", "ring_retry", "ring_resize", "ring_detour",
+          "ring_lend":
       test_ring(name);
       default: test_gate(name);
     endcase
