@@ -130,8 +130,8 @@ Top-level tests
        takes a new segment, arrival swept over 560 cycles in 10 steps
    * - ``pool_c3``, ``pool_c5``, ``pool_c6``, ``pool_c7``
      - Murphi counterexamples C3, C5, C6 and C7 on full segments (see below)
-   * - ``pool_room_ring``, ``pool_idle_ring``, ``pool_c5_ring``,
-       ``pool_c6_ring``
+   * - ``pool_room.ring``, ``pool_idle.ring``, ``pool_c5.ring``,
+       ``pool_c6.ring``
      - the same tests with the ring at its reset size R = N and empty, so
        that the ring lends its segments and detours have all 32 segments in
        the large build and 16 in the small build. The other pool tests take
