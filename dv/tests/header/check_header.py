@@ -48,12 +48,18 @@ SAMPLES = [dict(p=0, i=0, s=0, q=0), dict(p=1, i=1, s=1, q=1), dict(p=7, i=4, s=
 
 # fields that the tables describe in words, (register, description) -> header macro
 WORDED = {
+    ("BUILD", "ports"): "MTM_BUILD_PORTS_MASK",
+    ("BUILD", "log2 of banks"): "MTM_BUILD_LOG2_BANKS_MASK",
+    ("BUILD", "fixed banks per queue"): "MTM_BUILD_FIXED_MASK",
     ("STREAM", "maximum length in bytes"): "MTM_STREAM_MAX_LEN_MASK",
     ("STREAM", "enable"): "MTM_STREAM_ENABLE",
     ("ENTRY", "offset in ns"): "MTM_GATE_ENTRY_OFFSET_MASK",
     ("ENTRY", "scheduled open"): "MTM_GATE_ENTRY_SCHED_OPEN",
     ("ENTRY", "best effort open"): "MTM_GATE_ENTRY_BE_OPEN",
 }
+
+# registers whose worded fields also have a shift in the header
+WORDED_SHIFTS = {"BUILD"}
 
 # table sizes, register -> header macro
 COUNTS = {"STREAM": "MTM_STREAM_COUNT", "ENTRY": "MTM_GATE_ENTRY_COUNT"}
@@ -66,7 +72,7 @@ RESET_NAMES = {"ID": "MTM_ID_VALUE"}
 
 # a field written [h:l] NAME or [b] NAME in the local table
 FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([A-Z][A-Z0-9_]*)\b")
-WORDED_FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([a-z][a-z ]*[a-z])")
+WORDED_FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([a-z][a-z0-9 ]*[a-z0-9])")
 TERM = re.compile(r"^(0x[0-9A-Fa-f]+|\d+)?([A-Za-z])?$")
 
 
@@ -143,9 +149,24 @@ def local_checks(rows, prefix):
         for high, low, words in WORDED_FIELD.findall(cells[4]):
             if (base, words) in WORDED:
                 yield f"{base} {words}", WORDED[(base, words)], mask(high, low)
+                if base in WORDED_SHIFTS:
+                    yield (f"{base} {words} shift", WORDED[(base, words)].replace("_MASK", "_SHIFT"),
+                           int(low or high))
         size = re.search(r"= 0 to (\d+)$", cells[1])
         if base in COUNTS and size:
             yield f"{base} entries", COUNTS[base], int(size.group(1)) + 1
+
+
+# ring banks of each RING_CFG.SIZE value, as the ring bank table names them
+RING_SIZES = {"0 (ring off)": "MTM_RING_SIZE_OFF", "N/2": "MTM_RING_SIZE_HALF",
+              "N": "MTM_RING_SIZE_FULL"}
+
+
+def ring_size_checks(text):
+    """Yield (what, header macro, SIZE value) from the ring bank table."""
+    for cells in table_rows(text, "SIZE"):
+        if cells[1] in RING_SIZES:
+            yield f"ring of {cells[1]} banks", RING_SIZES[cells[1]], int(cells[0].split()[0])
 
 
 def counter_checks(text):
@@ -186,6 +207,14 @@ def main():
         if not any(f"{key[0]} {key[1]}" == what for what, _, _ in fields):
             print(f"{key[0]} field '{key[1]}' not found in the specification tables")
             errors += 1
+
+    # SIZE encodings of RING_CFG
+    sizes = list(ring_size_checks(text))
+    for banks, macro in RING_SIZES.items():
+        if not any(m == macro for _, m, _ in sizes):
+            print(f"ring size '{banks}' not found in the ring bank table")
+            errors += 1
+    fields += sizes
 
     # queue numbers of the watermarks
     queues = QUEUES.search(" ".join(text.split()))
