@@ -83,10 +83,9 @@ Top-level tests
    * - ``regs_latency``
      - watermark reads and restarts swept in cycles around the reservation
        of a scheduled frame (cycle c0 + 1), both cycles at each boundary
-       reached. A clear is swept across the frame_out increment of one
-       frame. The cycle in which an event counts is not seen at the ports,
-       so only a single turn from counted to cleared is checked there, and
-       the same-cycle outcome is left to ``unit_regs``.
+       reached. A frame_out clear is swept across the cycle t in which the
+       last beat is first presented: 1 with the clear's access phase up to
+       t - 1, 0 from t on, both cycles reached.
    * - ``counters_pool``
      - the pool filled one frame at a time by four ports to four disabled
        egress ports with POOL_CFG.THRESHOLD at 0, every placement and drop
@@ -97,7 +96,62 @@ Top-level tests
        and a beat on every port in the first cycle out of reset, the pool
        and watermark registers and EGRESS_EN at their reset values
    * - ``header_map``
-     - addresses of ``sw/mtm_regs.h`` against the register tables
+     - addresses, fields, shifts, reset values, table sizes, queue numbers,
+       counter indices and RING_CFG size encodings of ``sw/mtm_regs.h``
+       against the tables of the specification
+   * - ``regs_meet_enable``, ``regs_meet_stream``, ``regs_meet_length``
+     - an INGRESS_EN or STREAM write swept from 4 cycles before to 3 cycles
+       after a first beat: the frame uses the value before the write when
+       the access phase is in the cycle of the first beat or later, and
+       frame_in, bad_stream and truncated follow, large and small builds
+   * - ``regs_meet_egress``
+     - an EGRESS_EN clear swept across the start of a best-effort frame: no
+       first beat later than W + 1 for an access phase in W, a started frame
+       completes, the start in W + 1 reached, and with a fixed start delay
+       the turn between held and started at exactly the decision cycle,
+       large and small builds
+   * - ``regs_clear_runt``
+     - a runt clear swept across the tlast t of a best-effort runt with the
+       counter above 0: 1 with the access phase up to t + 1, 0 from t + 2
+   * - ``regs_same_cycle``
+     - the three first-beat sweeps and the runt clear sweep in one run
+   * - ``counters_cases``
+     - an errored scheduled frame that also underruns (ct_errored and
+       underrun both counted), scheduled runts behind a waiting frame
+       (sched_full against the frames missing)
+   * - ``counters_ring``
+     - multicast frames against a count of every counter of every port after
+       each step: the ingress checks (fcs_error, runt, oversize, bad_tkeep,
+       bad_dest twice, INGRESS_EN clear) ahead of the ring, ring_drop with
+       the ring off, with no room in a full half ring and ahead of a disabled
+       destination, mc_drop at a destination disabled in EGRESS_EN, at the
+       reference limit with room in its pool segment, and without room at
+       the limit, a frame dropped at every destination counted only in
+       mc_drop. QUEUE_WATERMARK reaches 1024 at the limit, RING_WATERMARK
+       and DESC_WATERMARK equal the words and descriptors of the full ring,
+       large and small builds
+   * - ``regs_ring_marks``
+     - RING_WATERMARK and DESC_WATERMARK restarts, each read back at once,
+       swept over 4 phases across the reservation of a multicast frame: every
+       read shows the occupancy before or after the frame, never the older
+       peak, and turns once, not before the last ingress beat
+   * - ``regs_ring_meet``
+     - a RING_CFG write of SIZE 0 or 1 swept over 17 cycles across the
+       decision of a multicast frame with one destination stalled: either
+       taken with the frame decided under the new size (ring_drop for SIZE
+       0), or refused with the frame accepted under SIZE 2, one turn over the
+       sweep and both outcomes reached
+   * - ``regs_ring_status``
+     - RING_STATUS read every other cycle across one multicast frame at each
+       size: SIZE in force, CHANGE equal to EMPTY with no pool segment held,
+       EMPTY falls once and rises once within the bounds of the decision and
+       the first beats, and stays 1 with the ring off
+   * - ``reset_ring``
+     - reset with RING_CFG at SIZE 1, multicast frames held in the ring by a
+       stalled port and a multicast frame starting on every port in the first
+       cycle out of reset: RING_CFG, RING_STATUS, both ring watermarks and the
+       pool registers at their reset values in the first APB access, then
+       multicast and unicast frames delivered at the reset size
    * - ``gate_schedule``
      - 1,000 schedule cycles per port with a rate-corrected time base, steps
        both ways and handovers: every held scheduled start exact, no
@@ -159,6 +213,87 @@ Top-level tests
      - design review case 5: two broadcast sources and long unicast frames to
        one destination, no staging_full and every port reserving in each
        window of 7,500 cycles
+
+Registers and counters
+----------------------
+
+Every register of the specification is listed with the top-level tests that
+check it. ``registers`` covers the reset value, access type, field mask and
+partial-strobe refusal of each one, so the table names the tests that check
+its behaviour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Behaviour checked by
+   * - ID, BUILD
+     - ``registers``, ``header_map``
+   * - INGRESS_EN
+     - ``regs_meet_enable``, ``counters_ring``
+   * - EGRESS_EN
+     - ``regs_meet_egress``, ``regs_traffic``, ``counters_ring``,
+       ``reset_regs``
+   * - POOL_CFG
+     - ``pool_regs``, ``counters_pool``, ``pool_threshold``
+   * - POOL_STATUS, POOL_WATERMARK
+     - ``regs_traffic``, ``counters_pool``, ``reset_regs``, ``counters_ring``
+   * - RING_CFG
+     - ``ring_size``, ``regs_ring_meet``, ``reset_ring``
+   * - RING_STATUS
+     - ``regs_ring_status``, ``ring_size``, ``counters_ring``, ``reset_ring``.
+       Every RING_STATUS read in every test fails on CHANGE without EMPTY.
+   * - RING_WATERMARK, DESC_WATERMARK
+     - ``counters_ring``, ``regs_ring_marks``, ``ring_desc``, ``reset_ring``
+   * - STREAM
+     - ``regs_meet_stream``, ``regs_meet_length``
+   * - QUEUE_WATERMARK
+     - ``regs_traffic``, ``regs_latency``, ``counters_pool``,
+       ``counters_ring``
+   * - gate window registers
+     - the gate tests
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Driven by its cause and compared in
+   * - reset_discard
+     - ``registers``, ``counters``, ``reset``, ``reset_regs``, ``reset_ring``
+   * - truncated
+     - ``counters``, ``regs_meet_length``
+   * - ring_drop
+     - ``counters_ring`` (ring off, no ring room), ``regs_ring_meet``,
+       ``ring_off``, ``ring_desc``
+   * - pool_full, be_full
+     - ``counters_pool``
+   * - sched_full
+     - ``counters_cases``
+   * - bad_stream
+     - ``counters``, ``regs_meet_stream``
+   * - bad_dest, bad_tkeep, oversize, runt, fcs_error
+     - ``counters``, ``counters_ring``, ``regs_clear_runt``
+   * - staging_full
+     - ``counters``
+   * - frame_in, frame_out
+     - every test through the reference model, ``counters_ring`` exactly,
+       ``regs_latency`` for a frame_out clear
+   * - too_long
+     - the gate tests
+   * - underrun, ct_errored, ct_skipped
+     - ``counters``, ``counters_cases``
+   * - mc_drop
+     - ``counters_ring``, ``ring_dest_drop``
+
+The following are not checked at the top level. Saturation needs 2\ :sup:`32`
+events of one counter, which is out of reach in simulation. ``unit_regs``
+checks it on a narrow instance of the counter. A multicast frame dropped for want of a descriptor cannot occur
+in the product builds, because the descriptor table covers a full ring of
+minimum frames. A destination without room for its reference always has an
+occupancy of at least 1024 words, the reference limit, so that cause is only
+driven together with the limit. The count cycles of reset_discard, bad_dest,
+bad_stream, sched_full, staging_full and ct_errored are not swept against a
+clear. The count cycles of the other counters are not tied to a port event.
 
 The bound checker ``dv/formal/mtm_core_checker.sv`` runs in every top-level
 test with the formal properties written as concurrent assertions.

@@ -2332,6 +2332,9 @@ package mtm_tb_pkg;
         compare = 1;
         mask = 32'hFFFF_FFF3;
         expect_data = word_t'(model.ring_size);
+        // CHANGE needs every descriptor free, which is EMPTY
+        if (!txn.write && !txn.slverr && txn.rdata[2] && !txn.rdata[3])
+          mtm_log::error($sformatf("RING_STATUS %08x: CHANGE set while EMPTY is clear", txn.rdata));
       end else if (addr == RegRingWatermark || addr == RegDescWatermark) begin
         compare = 1;
         mask = (addr == RegRingWatermark) ? ~word_t'(RingWatermarkMask) : ~word_t'(DescWatermarkMask);

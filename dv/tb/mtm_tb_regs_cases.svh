@@ -301,12 +301,30 @@
   longint seen_first[MapPorts][$];
   longint seen_last[MapPorts][$];
   longint seen_in_last[MapPorts][$];
+  longint seen_present[MapPorts][$];
+  longint seen_tail[MapPorts][$];
   bit seen_inside[MapPorts];
+  bit seen_out_inside[MapPorts];
+  bit seen_tail_held[MapPorts];
   bit seen_on;
 
   task automatic watch_cycles();
+    bit outside[MapPorts];
+    bit tail_new[MapPorts];
     forever begin
       @(negedge clk);
+      // egress frame starts and last beats are followed at all times, and reset cuts a frame
+      for (int p = 0; p < MapPorts; p++) begin
+        outside[p] = !seen_out_inside[p];
+        tail_new[p] = m_axis_tvalid[p] && m_axis_tlast[p] && !seen_tail_held[p];
+        if (env.in_reset) begin
+          seen_out_inside[p] = 0;
+          seen_tail_held[p] = 0;
+        end else if (m_axis_tvalid[p]) begin
+          seen_out_inside[p] = !(m_axis_tready[p] && m_axis_tlast[p]);
+          seen_tail_held[p] = m_axis_tlast[p] && !m_axis_tready[p];
+        end
+      end
       if (!seen_on) continue;
       if (psel && !penable) begin
         seen_setup.push_back(env.now);
@@ -320,6 +338,8 @@
           seen_inside[p] = !s_axis_tlast[p];
           if (s_axis_tlast[p]) seen_in_last[p].push_back(env.now);
         end
+        if (m_axis_tvalid[p] && outside[p]) seen_present[p].push_back(env.now);
+        if (tail_new[p]) seen_tail[p].push_back(env.now);
         if (m_axis_tvalid[p] && m_axis_tready[p] && m_axis_tlast[p]) seen_last[p].push_back(env.now);
       end
     end
@@ -334,6 +354,8 @@
       seen_first[p].delete();
       seen_last[p].delete();
       seen_in_last[p].delete();
+      seen_present[p].delete();
+      seen_tail[p].delete();
       seen_inside[p] = 0;
     end
   endfunction
@@ -417,9 +439,9 @@
     drain();
   endtask
 
-  // A clear is swept across the tlast of one frame. The counter reads 1 while the clear comes
-  // early and 0 from the cycle it meets the increment on. Only the shape of the sweep is checked,
-  // because the cycle in which frame_out counts is not visible at the ports.
+  // A clear is swept across the tlast of one frame. frame_out counts in the cycle t in which the
+  // last beat is first presented, so a clear whose access phase is in t - 1 or earlier leaves 1
+  // and a clear in t or later leaves 0.
   task automatic clear_sweep(int dest, int src);
     int unsigned addr = egr_addr(dest, CntFrameOut);
     int result[int];
@@ -442,11 +464,11 @@
     start = env.now;
     drain(2000);
     seen_on = 0;
-    if (seen_last[dest].size() != 1) begin
+    if (seen_tail[dest].size() != 1) begin
       mtm_log::error("clear sweep: calibration frame not seen");
       return;
     end
-    gap = int'(seen_last[dest][0] - start);
+    gap = int'(seen_tail[dest][0] - start);
 
     // the frame timing moves by a cycle or two from run to run, so every offset is tried thrice
     for (int run = 0; run < 63; run++) begin
@@ -465,14 +487,14 @@
       reg_read(addr, data);
       written = -1;
       foreach (seen_setup[k]) if (seen_write[k] && seen_addr[k] == addr) written = seen_setup[k] + 1;
-      if (seen_last[dest].size() != 1 || written < 0) begin
+      if (seen_tail[dest].size() != 1 || written < 0) begin
         mtm_log::error("clear sweep: frame or clear not seen");
         continue;
       end
-      distance = int'(written - seen_last[dest][0]);
-      if (data > 1 || (result.exists(distance) && result[distance] != int'(data)))
-        mtm_log::error($sformatf("clear sweep: frame_out %0d with the clear %0d cycles after tlast",
-                                 data, distance));
+      distance = int'(written - seen_tail[dest][0]);
+      if (data != word_t'(distance < 0))
+        mtm_log::error($sformatf("clear sweep: frame_out %0d with the clear %0d cycles after tlast was first presented, expected %0d",
+                                 data, distance, distance < 0));
       result[distance] = int'(data);
     end
 
@@ -482,12 +504,10 @@
       if (result[d] == 1 && d > last_counted) last_counted = d;
       if (result[d] == 0 && d < first_cleared) first_cleared = d;
     end
-    $display("clear sweep of egress %0d frame_out over %0d distances: counted up to %0d, cleared from %0d cycles after tlast",
+    $display("clear sweep of egress %0d frame_out over %0d distances: counted up to %0d, cleared from %0d cycles after tlast was first presented",
              dest, result.size(), last_counted, first_cleared);
-    if (last_counted == -1000 || first_cleared == 1000 || last_counted > first_cleared)
-      mtm_log::error("clear sweep: frame_out does not turn once from counted to cleared");
-    else if (last_counted + 1 != first_cleared)
-      mtm_log::error($sformatf("clear sweep: no clear %0d cycles after tlast", last_counted + 1));
+    if (!result.exists(-1) || !result.exists(0))
+      mtm_log::error("clear sweep: the cycle before tlast or the cycle of tlast not reached");
   endtask
 
   task automatic test_regs_latency();
@@ -693,8 +713,9 @@
   endtask
 
   // A clear is swept across the tlast of a best-effort runt while the counter holds at least 1.
-  // The counter reads 1 when the clear comes before the increment and 0 from the cycle in which
-  // they meet. A 2 shows an increment that won over a clear in the same cycle.
+  // The runt counts in t + 2 for a tlast in t, so a clear whose access phase is in t + 1 or
+  // earlier leaves 1 and a clear in t + 2 or later leaves 0. A 2 shows an increment that won
+  // over a clear in the same cycle.
   task automatic runt_clear_sweep(int src, int dest);
     int unsigned addr = ing_addr(src, CntRunt);
     int result[int];
@@ -732,10 +753,10 @@
         continue;
       end
       distance = int'(written - seen_in_last[src][0]);
-      if (data > 1 || (result.exists(distance) && result[distance] != int'(data)))
+      if (data != word_t'(distance <= 1))
         mtm_log::error($sformatf(
-                       "runt clear sweep: runt counter %0d with the clear %0d cycles after tlast, counter %0d before",
-                       data, distance, count + 1));
+                       "runt clear sweep: runt counter %0d with the clear %0d cycles after tlast, counter %0d before, expected %0d",
+                       data, distance, count + 1, distance <= 1));
       result[distance] = int'(data);
     end
 
@@ -747,10 +768,8 @@
     end
     $display("clear sweep of ingress %0d runt over %0d distances: counted up to %0d, cleared from %0d cycles after tlast",
              src, result.size(), last_counted, first_cleared);
-    if (last_counted == -1000 || first_cleared == 1000 || last_counted > first_cleared)
-      mtm_log::error("runt clear sweep: the runt counter does not turn once from counted to cleared");
-    else if (last_counted + 1 != first_cleared)
-      mtm_log::error($sformatf("runt clear sweep: no clear %0d cycles after tlast", last_counted + 1));
+    if (!result.exists(1) || !result.exists(2))
+      mtm_log::error("runt clear sweep: the clears 1 and 2 cycles after tlast not reached");
   endtask
 
   task automatic test_regs_meet(int kind);
@@ -842,6 +861,759 @@
     check_counters();
   endtask
 
+  // multicast counters against a count of every counter
+
+  int ring_ing[MapPorts][MapIngCounters];
+  int ring_egr[MapPorts][MapEgrCounters];
+
+  function automatic void ring_counts_reset();
+    foreach (ring_ing[p, i]) ring_ing[p][i] = (i == CntResetDiscard);
+    foreach (ring_egr[p, i]) ring_egr[p][i] = 0;
+  endfunction
+
+  function automatic void ring_count_out(portmap_t ports);
+    for (int p = 0; p < MapPorts; p++) if (ports[p]) ring_egr[p][CntFrameOut]++;
+  endfunction
+
+  function automatic void ring_count_mc(portmap_t ports);
+    for (int p = 0; p < MapPorts; p++) if (ports[p]) ring_egr[p][CntMcDrop]++;
+  endfunction
+
+  task automatic expect_ring_counts(string what);
+    word_t data;
+    for (int p = 0; p < MapPorts; p++) begin
+      for (int i = 0; i < MapIngCounters; i++) begin
+        reg_read(ing_addr(p, i), data);
+        if (data != word_t'(ring_ing[p][i]))
+          mtm_log::error($sformatf("%0s: ingress %0d %0s is %0d, expected %0d", what, p,
+                                   ing_counter_name(i), data, ring_ing[p][i]));
+      end
+      for (int i = 0; i < MapEgrCounters; i++) begin
+        reg_read(egr_addr(p, i), data);
+        if (data != word_t'(ring_egr[p][i]))
+          mtm_log::error($sformatf("%0s: egress %0d %0s is %0d, expected %0d", what, p,
+                                   egr_counter_name(i), data, ring_egr[p][i]));
+      end
+    end
+  endtask
+
+  // a multicast frame whose copies go to deliver, and whose other destinations count mc_drop
+  function automatic mtm_frame mc_send(int src, portmap_t dest, portmap_t deliver, int length);
+    mtm_frame frame = send(src, dest, 1'b0, 0, length);
+    mc_expect(frame, deliver, dest & ~deliver);
+    ring_ing[src][CntFrameIn] += deliver != '0;
+    ring_count_out(deliver);
+    ring_count_mc(dest & ~deliver);
+    return frame;
+  endfunction
+
+  // a multicast frame dropped whole at its source
+  function automatic mtm_frame mc_send_dropped(int src, portmap_t dest, int length);
+    mtm_frame frame = send(src, dest, 1'b0, 0, length);
+    mc_expect(frame, '0, dest);
+    ring_ing[src][CntRingDrop]++;
+    return frame;
+  endfunction
+
+  function automatic mtm_frame unicast_send(int src, int dst, int words);
+    mtm_frame frame = send_words(src, dst, words);
+    ring_ing[src][CntFrameIn]++;
+    ring_egr[dst][CntFrameOut]++;
+    return frame;
+  endfunction
+
+  // Every cause of the Errors table for a multicast frame, with every counter of every port
+  // compared with a count after each step. A destination that has no room for its reference
+  // also has U = 1024 in the product builds, because SegWords equals the reference limit, so
+  // the two causes are driven together.
+  task automatic test_counters_ring();
+    int src = 1;
+    int a = 2;
+    int b = 3;
+    int c = 4;
+    int limited = 5;
+    int full = 6;
+    int fill_limited = 7;
+    int fill_full = 0;
+    int ring_words;
+    int room;
+    int extra = 3;
+    int words;
+    int descs;
+    portmap_t pair = port_bit(a) | port_bit(b);
+    mtm_frame frame;
+
+    map_build();
+    env.model.no_loss = 1;
+    env.model.mc_loss_allowed = 1;
+    ring_counts_reset();
+    set_stream(1, 1'b1, MapMaxLength);
+
+    // ingress checks ahead of the ring
+    frame = send(src, pair, 1'b0, 0, 200);
+    frame.fcs_error = 1;
+    ring_ing[src][CntFcsError]++;
+    void'(send(src, pair, 1'b0, 0, MapMinLength - 4));
+    ring_ing[src][CntRunt]++;
+    void'(send(src, pair, 1'b0, 0, MapMaxLength + 8));
+    ring_ing[src][CntOversize]++;
+    frame = send(src, pair, 1'b0, 0, 200);
+    frame.bad_keep_beat = 5;
+    frame.bad_keep = 4'b0111;
+    ring_ing[src][CntBadTkeep]++;
+    void'(send(src, pair, 1'b1, 1, 200));
+    ring_ing[src][CntBadDest]++;
+    void'(send(src, '0, 1'b0, 0, 200));
+    ring_ing[src][CntBadDest]++;
+    frame = mc_send(src, pair | port_bit(src), pair | port_bit(src), 300);
+    wait_ingress_idle();
+    reg_write(MapIngressEn, MapPortMask & ~word_t'(port_bit(src)));
+    void'(send(src, pair, 1'b0, 0, 100));
+    wait_ingress_idle();
+    wait_cycles(8);
+    reg_write(MapIngressEn, MapPortMask);
+    drain();
+    expect_ring_counts("multicast frames at the ingress checks");
+
+    // ring off, ahead of a disabled destination
+    ring_config(RingSizeOff);
+    egress_enable(~port_bit(a));
+    void'(mc_send_dropped(src, pair, 100));
+    void'(mc_send_dropped(src, port_bit(b) | port_bit(c), 300));
+    void'(mc_send_dropped(src, port_bit(a) | port_bit(c), 64));
+    void'(unicast_send(src, b, 30));
+    drain(1000);
+    expect_ring_counts("ring off");
+    egress_enable('1);
+    ring_config(RingSizeFull);
+
+    // destinations disabled in EGRESS_EN, one of two and both
+    egress_enable(~(port_bit(a) | port_bit(c)));
+    void'(mc_send(src, pair, port_bit(b), 100));
+    void'(mc_send(src, port_bit(b) | port_bit(c), port_bit(b), 120));
+    void'(mc_send(src, port_bit(a) | port_bit(c), '0, 140));
+    drain(1000);
+    expect_ring_counts("destinations disabled");
+    egress_enable('1);
+
+    // 764 fixed words and a 259-word detour make U = 1023 with room left in the pool segment
+    reg_write(queue_mark_addr(limited), '0);
+    stall_egress(port_bit(limited));
+    void'(unicast_send(fill_limited, limited, 382));
+    void'(unicast_send(fill_limited, limited, 382));
+    void'(unicast_send(fill_limited, limited, 259));
+    wait_ingress_idle();
+    wait_counter(1'b0, fill_limited, CntFrameIn, ring_ing[fill_limited][CntFrameIn]);
+    void'(mc_send(src, port_bit(limited) | port_bit(b), port_bit(limited) | port_bit(b), 100));
+    void'(mc_send(src, port_bit(limited) | port_bit(c), port_bit(c), 120));
+    wait_ingress_idle();
+    wait_counter(1'b1, limited, CntMcDrop, ring_egr[limited][CntMcDrop]);
+    wait_counter(1'b0, src, CntFrameIn, ring_ing[src][CntFrameIn]);
+    expect_reg("queue at the reference limit", queue_mark_addr(limited), 1024);
+    expect_reg("queue at the reference limit", MapPoolStatus, 1);
+
+    // 1023 fixed words with the pool off, one reference fits and the next has neither room nor
+    // an occupancy below the limit
+    reg_write(queue_mark_addr(full), '0);
+    pool_config(0, 717);
+    stall_egress(port_bit(limited) | port_bit(full));
+    void'(unicast_send(fill_full, full, 382));
+    void'(unicast_send(fill_full, full, 382));
+    void'(unicast_send(fill_full, full, 259));
+    wait_ingress_idle();
+    wait_counter(1'b0, fill_full, CntFrameIn, ring_ing[fill_full][CntFrameIn]);
+    void'(mc_send(src, port_bit(full) | port_bit(b), port_bit(full) | port_bit(b), 100));
+    void'(mc_send(src, port_bit(full) | port_bit(b), port_bit(b), 120));
+    void'(mc_send(src, port_bit(full) | port_bit(limited), '0, 140));
+    wait_ingress_idle();
+    wait_counter(1'b1, full, CntMcDrop, ring_egr[full][CntMcDrop]);
+    wait_counter(1'b1, limited, CntMcDrop, ring_egr[limited][CntMcDrop]);
+    wait_counter(1'b0, src, CntFrameIn, ring_ing[src][CntFrameIn]);
+    expect_reg("fixed segment full", queue_mark_addr(full), 1024);
+    expect_ring_status(RingSizeFull, 1'b0, 1'b0);
+    stall_egress('0);
+    pool_config(1, 717);
+    drain();
+    wait_ring_empty();
+    expect_ring_counts("reference limit and room");
+
+    // the half ring filled behind one stalled destination, then a frame for a disabled one
+    ring_config(RingSizeHalf);
+    expect_ring_status(RingSizeHalf, 1'b1, 1'b1);
+    reg_write(MapRingWatermark, $urandom);
+    reg_write(MapDescWatermark, $urandom);
+    ring_marks(words, descs);
+    if (words != 0 || descs != 0)
+      mtm_log::error($sformatf("ring watermarks %0d words and %0d descriptors after a restart on an empty ring",
+                               words, descs));
+    ring_words = ring_banks_of(RingSizeHalf) * int'(BankWords);
+    room = (ring_words - be_words(MapMaxLength)) / be_words(MapMinLength);
+    stall_egress(port_bit(a));
+    void'(mc_send(src, pair, pair, MapMaxLength));
+    wait_ingress_idle();
+    wait_counter(1'b0, src, CntFrameIn, ring_ing[src][CntFrameIn]);
+    for (int i = 0; i < room + extra; i++) begin
+      if (i < room) void'(mc_send(src, pair, pair, MapMinLength));
+      else void'(mc_send_dropped(src, pair, MapMinLength));
+    end
+    wait_ingress_idle();
+    wait_counter(1'b0, src, CntFrameIn, ring_ing[src][CntFrameIn], 40000);
+    egress_enable(~port_bit(c));
+    void'(mc_send_dropped(src, port_bit(c) | port_bit(b), MapMinLength));
+    wait_ingress_idle();
+    wait_counter(1'b0, src, CntRingDrop, ring_ing[src][CntRingDrop]);
+    ring_marks(words, descs);
+    $display("half ring of %0d words full with %0d frames: watermark %0d words, %0d descriptors",
+             ring_words, room + 1, words, descs);
+    if (words != be_words(MapMaxLength) + room * be_words(MapMinLength) || descs != room + 1)
+      mtm_log::error($sformatf("full ring: watermark %0d words and %0d descriptors, expected %0d and %0d",
+                               words, descs, be_words(MapMaxLength) + room * be_words(MapMinLength),
+                               room + 1));
+    expect_ring_status(RingSizeHalf, 1'b0, 1'b0);
+    egress_enable('1);
+    stall_egress('0);
+    drain();
+    wait_ring_empty();
+    expect_ring_counts("ring full");
+
+    // peaks kept after the drain, then restarted
+    expect_reg("ring watermark after the drain", MapRingWatermark,
+               be_words(MapMaxLength) + room * be_words(MapMinLength));
+    expect_reg("descriptor watermark after the drain", MapDescWatermark, room + 1);
+    reg_write(MapRingWatermark, '1);
+    reg_write(MapDescWatermark, '1);
+    expect_reg("ring watermark restarted", MapRingWatermark, 0);
+    expect_reg("descriptor watermark restarted", MapDescWatermark, 0);
+    ring_config(RingSizeFull);
+    check_counters();
+  endtask
+
+  // Restarts of RING_WATERMARK or DESC_WATERMARK, each followed at once by a read, swept across
+  // the reservation of one multicast frame. The read right after a restart shows the value of
+  // the cycle before the restart completed, which is either the occupancy before the frame or
+  // after it. The earlier peak lies above both, so a restart that is not taken shows.
+  int mark_turns[string][int];
+
+  task automatic ring_mark_trial(int trial, int src, portmap_t pair, portmap_t stalled,
+                                 ref int in_count);
+    bit desc = trial % 2 != 0;
+    int unsigned addr = desc ? MapDescWatermark : MapRingWatermark;
+    string name = desc ? "DESC_WATERMARK" : "RING_WATERMARK";
+    int length = MapMinLength + 4 * (31 - trial);
+    int low = desc ? 1 : be_words(MapMaxLength);
+    int high = desc ? 2 : be_words(MapMaxLength) + be_words(length);
+    int value;
+    int distance;
+    int last_low = -1000;
+    int first_high = 1000;
+    int checked = 0;
+    longint last_in;
+    longint start;
+    word_t data;
+    mtm_frame head;
+    mtm_apb_txn last;
+
+    // the next frame of the port is reserved once its writer has stored this one, which the
+    // destination that is not stalled shows by sending it
+    stall_egress(stalled);
+    head = send(src, pair, 1'b0, 0, MapMaxLength);
+    mc_must_deliver(head);
+    in_count++;
+    wait_ingress_idle();
+    wait_counter(1'b0, src, CntFrameIn, in_count);
+    start = env.now;
+    while (!(env.model.mc_by_id.exists(head.id) &&
+             (env.model.mc_by_id[head.id].sent & ~stalled) != '0)) begin
+      if (env.now > start + 4000) begin
+        mtm_log::error($sformatf("%0s trial %0d: the held frame never left the free destination",
+                                 name, trial));
+        break;
+      end
+      @(posedge clk);
+    end
+    wait_cycles(8);
+
+    watch_clear();
+    seen_on = 1;
+    for (int k = 0; k < 48; k++) begin
+      void'(queue_access(1'b1, addr, $urandom));
+      last = queue_access(1'b0, addr, '0);
+    end
+    wait_cycles(4 + (trial / 2) % 4);
+    mc_must_deliver(send(src, pair, 1'b0, 0, length));
+    in_count++;
+    while (!last.done) @(posedge clk);
+    wait_cycles(2);
+    seen_on = 0;
+    reg_read(addr, data);
+    if (data != word_t'(high))
+      mtm_log::error($sformatf("%0s reads %0d after the sweep, expected %0d", name, data, high));
+
+    if (seen_in_last[src].size() != 1 || seen_setup.size() != seen_data.size()) begin
+      mtm_log::error($sformatf("%0s trial %0d: %0d last beats, %0d setups, %0d responses", name,
+                               trial, seen_in_last[src].size(), seen_setup.size(),
+                               seen_data.size()));
+      return;
+    end
+    last_in = seen_in_last[src][0];
+    for (int k = 0; k + 1 < seen_setup.size(); k++) begin
+      if (!seen_write[k] || seen_addr[k] != addr || seen_write[k+1] || seen_addr[k+1] != addr ||
+          seen_setup[k+1] != seen_setup[k] + 2)
+        continue;
+      value = int'(seen_data[k+1]);
+      distance = int'(seen_setup[k] - last_in);
+      checked++;
+      if (value == low) begin
+        if (first_high != 1000)
+          mtm_log::error($sformatf("%0s: %0d again %0d cycles after the last beat, after %0d at %0d",
+                                   name, value, distance, high, first_high));
+        last_low = distance;
+      end else if (value == high) begin
+        if (distance <= 0)
+          mtm_log::error($sformatf("%0s: %0d from a restart %0d cycles after the last beat, before the frame was complete",
+                                   name, value, distance));
+        if (first_high == 1000) first_high = distance;
+      end else begin
+        mtm_log::error($sformatf("%0s: read after a restart %0d cycles after the last beat gave %0d, expected %0d or %0d",
+                                 name, distance, value, low, high));
+      end
+    end
+    if (checked < 40 || last_low == -1000 || first_high == 1000)
+      mtm_log::error($sformatf("%0s trial %0d: %0d restarts read, last low %0d, first high %0d",
+                               name, trial, checked, last_low, first_high));
+    else mark_turns[name][first_high]++;
+
+    stall_egress('0);
+    drain();
+    wait_ring_empty();
+  endtask
+
+  task automatic test_regs_ring_marks();
+    int src = 1;
+    portmap_t pair = port_bit(2) | port_bit(3);
+    int in_count = 0;
+    int words;
+    int descs;
+    int peak_words;
+
+    map_build();
+    env.model.no_loss = 1;
+
+    // a peak above every value of the sweep
+    stall_egress(port_bit(2));
+    mc_must_deliver(send(src, pair, 1'b0, 0, MapMaxLength));
+    for (int k = 0; k < 4; k++) mc_must_deliver(send(src, pair, 1'b0, 0, 300));
+    in_count += 5;
+    wait_ingress_idle();
+    wait_counter(1'b0, src, CntFrameIn, in_count);
+    peak_words = be_words(MapMaxLength) + 4 * be_words(300);
+    ring_marks(words, descs);
+    if (words != peak_words || descs != 5)
+      mtm_log::error($sformatf("five frames held: watermark %0d words and %0d descriptors, expected %0d and 5",
+                               words, descs, peak_words));
+    stall_egress('0);
+    drain();
+    wait_ring_empty();
+    ring_marks(words, descs);
+    if (words != peak_words || descs != 5)
+      mtm_log::error($sformatf("peak after the drain: %0d words and %0d descriptors, expected %0d and 5",
+                               words, descs, peak_words));
+
+    for (int trial = 0; trial < 24; trial++)
+      ring_mark_trial(trial, src, pair, port_bit(2), in_count);
+    foreach (mark_turns[name, d])
+      $display("%0s: first read of the new occupancy %0d cycles after the last beat in %0d trials",
+               name, d, mark_turns[name][d]);
+    ring_finish();
+  endtask
+
+  // A RING_CFG write of another size swept across the reservation of a multicast frame while
+  // one destination is stalled. A write decided first is taken and the frame is decided under
+  // the new size. A write decided after the frame finds a descriptor in use and is refused. The
+  // two must turn once over the sweep.
+  task automatic test_regs_ring_meet();
+    int src = 1;
+    portmap_t pair = port_bit(2) | port_bit(3);
+    int sizes[2] = '{RingSizeOff, RingSizeHalf};
+    int gap;
+    int distance;
+    int ring_drop;
+    int frame_in;
+    int now_drop;
+    int now_in;
+    int size_now;
+    bit taken;
+    int last_taken[2];
+    int first_refused[2];
+    int outcome[2][int];
+    portmap_t sent;
+    longint start;
+    longint setup;
+    word_t data;
+    mtm_frame frame;
+    mtm_apb_txn txn;
+
+    map_build();
+    env.model.no_loss = 1;
+    env.model.mc_loss_allowed = 1;
+    // the pool model does not follow a size change inside a decision window
+    env.model.pool.strict = 0;
+
+    // calibration
+    watch_clear();
+    seen_on = 1;
+    start = env.now;
+    mc_must_deliver(send(src, pair, 1'b0, 0, 100));
+    wait_ingress_idle();
+    seen_on = 0;
+    drain(1000);
+    gap = int'(seen_in_last[src][0] - start);
+    read_counter(1'b0, src, CntRingDrop, ring_drop);
+    read_counter(1'b0, src, CntFrameIn, frame_in);
+
+    foreach (sizes[kind]) begin
+      last_taken[kind] = -1000;
+      first_refused[kind] = 1000;
+      for (int run = 0; run < 34; run++) begin
+        int lead = gap - 8 + run % 17;
+        stall_egress(port_bit(2));
+        watch_clear();
+        seen_on = 1;
+        frame = send(src, pair, 1'b0, 0, 100);
+        wait_cycles(lead);
+        txn = queue_access(1'b1, MapRingCfg, word_t'(sizes[kind]));
+        while (!txn.done) @(posedge clk);
+        wait_ingress_idle();
+        wait_cycles(20);
+        seen_on = 0;
+        taken = !txn.slverr;
+        setup = -1;
+        foreach (seen_setup[k]) if (seen_write[k] && seen_addr[k] == MapRingCfg) setup = seen_setup[k];
+        if (seen_in_last[src].size() != 1 || setup < 0) begin
+          mtm_log::error("RING_CFG sweep: frame or write not seen");
+          continue;
+        end
+        distance = int'(setup - seen_in_last[src][0]);
+        reg_read(MapRingStatus, data);
+        size_now = int'(data[1:0]);
+        stall_egress('0);
+        drain(1000);
+        wait_ring_empty();
+        read_counter(1'b0, src, CntRingDrop, now_drop);
+        read_counter(1'b0, src, CntFrameIn, now_in);
+        sent = env.model.mc_by_id.exists(frame.id) ? env.model.mc_by_id[frame.id].sent : '0;
+
+        // the outcomes the specification allows
+        if (taken && sizes[kind] == RingSizeOff) begin
+          if (now_drop != ring_drop + 1 || now_in != frame_in || sent != '0 || size_now != RingSizeOff)
+            mtm_log::error($sformatf("RING_CFG SIZE 0 taken %0d cycles after the last beat: ring_drop +%0d, frame_in +%0d, copies %b, SIZE %0d, expected a ring drop under SIZE 0",
+                                     distance, now_drop - ring_drop, now_in - frame_in, sent, size_now));
+        end else if (taken) begin
+          if (now_drop != ring_drop || now_in != frame_in + 1 || sent != pair || size_now != sizes[kind])
+            mtm_log::error($sformatf("RING_CFG SIZE %0d taken %0d cycles after the last beat: ring_drop +%0d, frame_in +%0d, copies %b, SIZE %0d",
+                                     sizes[kind], distance, now_drop - ring_drop, now_in - frame_in,
+                                     sent, size_now));
+        end else begin
+          if (now_drop != ring_drop || now_in != frame_in + 1 || sent != pair || size_now != RingSizeFull)
+            mtm_log::error($sformatf("RING_CFG SIZE %0d refused %0d cycles after the last beat: ring_drop +%0d, frame_in +%0d, copies %b, SIZE %0d, expected the frame under SIZE 2",
+                                     sizes[kind], distance, now_drop - ring_drop, now_in - frame_in,
+                                     sent, size_now));
+        end
+        ring_drop = now_drop;
+        frame_in = now_in;
+        if (outcome[kind].exists(distance) && outcome[kind][distance] != int'(taken))
+          mtm_log::error($sformatf("RING_CFG SIZE %0d %0d cycles after the last beat: taken and refused in different runs",
+                                   sizes[kind], distance));
+        outcome[kind][distance] = int'(taken);
+        if (taken && distance > last_taken[kind]) last_taken[kind] = distance;
+        if (!taken && distance < first_refused[kind]) first_refused[kind] = distance;
+        if (size_now != RingSizeFull) ring_config(RingSizeFull);
+      end
+      $display("RING_CFG SIZE %0d against a multicast frame over %0d distances: taken up to %0d, refused from %0d cycles after its last beat",
+               sizes[kind], outcome[kind].size(), last_taken[kind], first_refused[kind]);
+      if (last_taken[kind] == -1000 || first_refused[kind] == 1000)
+        mtm_log::error($sformatf("RING_CFG SIZE %0d sweep did not reach both outcomes", sizes[kind]));
+      else if (last_taken[kind] > first_refused[kind])
+        mtm_log::error($sformatf("RING_CFG SIZE %0d sweep does not turn once from taken to refused",
+                                 sizes[kind]));
+    end
+    ring_finish();
+  endtask
+
+  // RING_STATUS read every other cycle across the life of one minimum multicast frame. With no
+  // pool segment held CHANGE equals EMPTY. EMPTY falls once, not before the decision can have
+  // been made, and rises once, not before the cycle after the descriptor can have been freed
+  // (the first beat presented at every destination in cycle P gives a free descriptor from
+  // P + 3 at the earliest, seen by a read set up in P + 4).
+  task automatic test_regs_ring_status();
+    int src = 1;
+    portmap_t pair = port_bit(2) | port_bit(3);
+    int sizes[3] = '{RingSizeFull, RingSizeHalf, RingSizeOff};
+    int phase;
+    int state;
+    int fall;
+    int rise;
+    int min_fall[3];
+    int min_rise[3];
+    longint last_in;
+    longint present;
+    word_t value;
+    mtm_frame frame;
+    mtm_apb_txn last;
+
+    map_build();
+    env.model.no_loss = 1;
+    env.model.mc_loss_allowed = 1;
+    foreach (sizes[kind]) begin
+      min_fall[kind] = 1000;
+      min_rise[kind] = 1000;
+      ring_config(sizes[kind]);
+      for (int trial = 0; trial < 8; trial++) begin
+        phase = trial % 2;
+        watch_clear();
+        seen_on = 1;
+        for (int k = 0; k < 120; k++) last = queue_access(1'b0, MapRingStatus, '0);
+        wait_cycles(6 + phase);
+        frame = send(src, pair, 1'b0, 0, MapMinLength + 4 * trial);
+        if (sizes[kind] == RingSizeOff) mc_expect(frame, '0, pair);
+        else mc_must_deliver(frame);
+        while (!last.done) @(posedge clk);
+        wait_cycles(2);
+        seen_on = 0;
+        drain(1000);
+
+        if (seen_in_last[src].size() != 1 || seen_setup.size() != seen_data.size() ||
+            (sizes[kind] != RingSizeOff && (seen_present[2].size() != 1 || seen_present[3].size() != 1))) begin
+          mtm_log::error($sformatf("RING_STATUS trial %0d at SIZE %0d: %0d last beats, %0d and %0d frame starts, %0d setups, %0d responses",
+                                   trial, sizes[kind], seen_in_last[src].size(), seen_present[2].size(),
+                                   seen_present[3].size(), seen_setup.size(), seen_data.size()));
+          continue;
+        end
+        last_in = seen_in_last[src][0];
+        present = -1;
+        if (sizes[kind] != RingSizeOff)
+          present = (seen_present[2][0] > seen_present[3][0]) ? seen_present[2][0] : seen_present[3][0];
+
+        // EMPTY 1, then 0, then 1 again
+        state = 0;
+        fall = 1000;
+        rise = 1000;
+        foreach (seen_setup[k]) begin
+          value = seen_data[k];
+          if (value[31:4] != 0 || int'(value[1:0]) != sizes[kind] || value[2] != value[3]) begin
+            mtm_log::error($sformatf("RING_STATUS %08x read %0d cycles after the last beat at SIZE %0d, CHANGE must equal EMPTY",
+                                     value, seen_setup[k] - last_in, sizes[kind]));
+            continue;
+          end
+          if (state == 0 && !value[3]) begin
+            state = 1;
+            fall = int'(seen_setup[k] - last_in);
+          end else if (state == 1 && value[3]) begin
+            state = 2;
+            rise = int'(seen_setup[k] - present);
+          end else if (state == 2 && !value[3]) begin
+            mtm_log::error($sformatf("RING_STATUS.EMPTY falls twice at SIZE %0d", sizes[kind]));
+            state = 3;
+          end
+        end
+        if (sizes[kind] == RingSizeOff) begin
+          if (state != 0) mtm_log::error("RING_STATUS.EMPTY fell with the ring off");
+          continue;
+        end
+        if (state != 2) begin
+          mtm_log::error($sformatf("RING_STATUS trial %0d at SIZE %0d: EMPTY did not fall and rise once",
+                                   trial, sizes[kind]));
+          continue;
+        end
+        if (fall < 4)
+          mtm_log::error($sformatf("RING_STATUS.EMPTY 0 in a read %0d cycles after the last beat, before a decision can be in use",
+                                   fall));
+        if (rise < 4)
+          mtm_log::error($sformatf("RING_STATUS.EMPTY 1 in a read %0d cycles after the last first beat, before the descriptor can be free",
+                                   rise));
+        if (fall < min_fall[kind]) min_fall[kind] = fall;
+        if (rise < min_rise[kind]) min_rise[kind] = rise;
+      end
+      wait_ring_empty();
+      $display("RING_STATUS at SIZE %0d: EMPTY first 0 %0d cycles after the last beat, first 1 again %0d cycles after the later first beat",
+               sizes[kind], min_fall[kind], min_rise[kind]);
+    end
+    ring_config(RingSizeFull);
+    ring_finish();
+  endtask
+
+  // reset while multicast frames are in the ring and a descriptor is held by a stalled port
+  task automatic test_reset_ring();
+    int stalled = 2;
+    word_t data;
+    bit slverr;
+    int unsigned checks[$];
+    mtm_apb_txn reads[$];
+    mtm_apb_txn txn;
+    mtm_frame frame;
+
+    map_build();
+    env.model.pool.strict = 0;
+    env.model.mc_loss_allowed = 1;
+    ring_config(RingSizeHalf);
+    stall_egress(port_bit(stalled));
+    for (int p = 0; p < MapPorts; p++) begin
+      env.traffic[p] = new(p);
+      env.traffic[p].load_percent = 50;
+      env.traffic[p].add(make_flow(1'b0, 0, DestFixed,
+                                   port_bit(stalled) | port_bit((p + 1) % MapPorts) |
+                                   port_bit((p + 4) % MapPorts), 64, 600));
+      env.traffic[p].add(make_flow(1'b0, 0, DestFixed, port_bit((p + 5) % MapPorts), 64, 600));
+    end
+    wait_cycles(5000);
+    map_access(1'b0, MapRingStatus, '0, '0, data, slverr);
+    if (data[3] || int'(data[1:0]) != RingSizeHalf)
+      mtm_log::error($sformatf("RING_STATUS %08x before the reset, expected SIZE 1 and a descriptor in use",
+                               data));
+    map_access(1'b0, MapDescWatermark, '0, '0, data, slverr);
+    if (data == 0) mtm_log::error("DESC_WATERMARK still 0 before the reset");
+    map_access(1'b0, MapRingWatermark, '0, '0, data, slverr);
+    if (data == 0) mtm_log::error("RING_WATERMARK still 0 before the reset");
+
+    // every port has a multicast frame behind the one it is sending
+    stop_traffic();
+    wait_cycles(1);
+    #5;
+    for (int p = 0; p < MapPorts; p++) begin
+      env.ingress[p].queue.delete();
+      void'(send(p, others(p), 1'b0, 0, MapMaxLength));
+    end
+    rst_ni = 1'b0;
+    env.burst_after_reset = 1;
+    checks = '{MapRingCfg, MapRingStatus, MapRingWatermark, MapDescWatermark, MapPoolStatus,
+               MapPoolWatermark, MapEgressEn};
+    foreach (checks[k]) begin
+      txn = queue_access(1'b0, checks[k], '0);
+      txn.check = 0;
+      reads.push_back(txn);
+    end
+    wait_cycles(3);
+    @(posedge clk);
+    rst_ni <= 1'b1;
+    while (env.in_reset) @(posedge clk);
+    while (!reads[reads.size()-1].done) @(posedge clk);
+    env.burst_after_reset = 0;
+    stall_egress('0);
+    if (reads[0].waits != 0) mtm_log::error("APB access in the first cycle out of reset not ready");
+    if (env.first_cycle_beats != '1)
+      mtm_log::error($sformatf("first cycle out of reset accepted beats only on ports %b",
+                               env.first_cycle_beats));
+    map_reset_model();
+    foreach (reads[k])
+      if (reads[k].slverr || reads[k].rdata != map_expect[checks[k]])
+        mtm_log::error($sformatf("read 0x%04x (%0s) after reset in multicast traffic: %08x slverr %b, expected %08x",
+                                 checks[k], map_name(checks[k]), reads[k].rdata, reads[k].slverr,
+                                 map_expect[checks[k]]));
+
+    // the ring works again at its reset size
+    expect_ring_status(RingSizeFull, 1'b1, 1'b1);
+    for (int p = 0; p < MapPorts; p++) begin
+      mc_must_deliver(send(p, others(p), 1'b0, 0, 200));
+      frame = send(p, port_bit((p + 5) % MapPorts), 1'b0, 0, 300);
+      env.model.directive[frame.id] = MustDeliver;
+    end
+    ring_finish();
+    for (int p = 0; p < MapPorts; p++) expect_counter(1'b0, p, CntResetDiscard, 1);
+  endtask
+
+  // EGRESS_EN cleared for one port across the start of a best-effort frame. An egress decides a
+  // start in the cycle before the first beat with the EGRESS_EN of that cycle, so with the
+  // clear's access phase in W the frame starts in W + 1 at the latest, never later while the bit
+  // stays clear, and completes once started.
+  task automatic test_regs_meet_egress();
+    int src = 4;
+    int dest = 5;
+    int gap;
+    int offset;
+    int held_max = -1000;
+    int started_min = 1000;
+    int start_min = 1000;
+    int start_max = -1000;
+    int last_cycle = 0;
+    int held = 0;
+    longint start;
+    longint written;
+    longint first;
+    mtm_frame frame;
+    mtm_apb_txn txn;
+
+    map_build();
+    env.model.no_loss = 1;
+
+    // calibration
+    watch_clear();
+    seen_on = 1;
+    start = env.now;
+    frame = send(src, port_bit(dest), 1'b0, 0, MapMinLength);
+    env.model.directive[frame.id] = MustDeliver;
+    drain(1000);
+    seen_on = 0;
+    if (seen_present[dest].size() != 1) begin
+      mtm_log::error("EGRESS_EN sweep: calibration frame not seen");
+      return;
+    end
+    gap = int'(seen_present[dest][0] - start);
+
+    for (int run = 0; run < 48; run++) begin
+      int lead = gap - 12 + run % 24;
+      watch_clear();
+      seen_on = 1;
+      frame = send(src, port_bit(dest), 1'b0, 0, MapMinLength);
+      env.model.directive[frame.id] = MustDeliver;
+      wait_cycles(lead);
+      txn = queue_access(1'b1, MapEgressEn, MapPortMask & ~word_t'(port_bit(dest)));
+      while (!txn.done) @(posedge clk);
+      wait_ingress_idle();
+      wait_cycles(120);
+      seen_on = 0;
+
+      written = -1;
+      foreach (seen_setup[k])
+        if (seen_write[k] && seen_addr[k] == MapEgressEn) written = seen_setup[k] + 1;
+      if (seen_in_last[src].size() != 1 || written < 0) begin
+        mtm_log::error("EGRESS_EN sweep: frame or write not seen");
+        reg_write(MapEgressEn, MapPortMask);
+        drain(1000);
+        continue;
+      end
+      first = seen_in_last[src][0];
+      if (seen_present[dest].size() > 0) begin
+        offset = int'(seen_present[dest][0] - first);
+        if (seen_present[dest][0] > written + 1)
+          mtm_log::error($sformatf("EGRESS_EN clear in cycle W: egress %0d presented a first beat in W + %0d",
+                                   dest, seen_present[dest][0] - written));
+        if (seen_present[dest][0] == written + 1) last_cycle++;
+        if (seen_last[dest].size() != 1)
+          mtm_log::error("EGRESS_EN sweep: a frame started before the clear did not complete");
+        if (offset < start_min) start_min = offset;
+        if (offset > start_max) start_max = offset;
+        if (int'(written - first) < started_min) started_min = int'(written - first);
+      end else begin
+        held++;
+        if (int'(written - first) > held_max) held_max = int'(written - first);
+      end
+      reg_write(MapEgressEn, MapPortMask);
+      drain(1000);
+    end
+
+    $display("EGRESS_EN sweep: %0d of 48 frames held, first beat %0d to %0d cycles after the last ingress beat, %0d started in the cycle after the clear",
+             held, start_min, start_max, last_cycle);
+    $display("EGRESS_EN sweep: held with the clear up to %0d cycles after the last ingress beat, started with the clear from %0d",
+             held_max, started_min);
+    if (held == 0 || held == 48 || last_cycle == 0)
+      mtm_log::error("EGRESS_EN sweep: the clear never met the start decision");
+    // with a fixed start the turn lies exactly at the decision cycle
+    if (start_min == start_max && (held_max > start_min - 2 || started_min < start_min - 1))
+      mtm_log::error($sformatf("EGRESS_EN sweep: start %0d cycles after the last ingress beat, yet held with the clear at %0d and started with it at %0d",
+                               start_min, held_max, started_min));
+    check_counters();
+  endtask
+
   task automatic test_regs_case(string name);
     fork
       watch_cycles();
@@ -857,6 +1629,12 @@
       "regs_clear_runt": test_regs_clear_runt();
       "regs_same_cycle": test_regs_same_cycle();
       "counters_cases": test_counters_cases();
+      "counters_ring": test_counters_ring();
+      "regs_ring_marks": test_regs_ring_marks();
+      "regs_ring_meet": test_regs_ring_meet();
+      "regs_ring_status": test_regs_ring_status();
+      "reset_ring": test_reset_ring();
+      "regs_meet_egress": test_regs_meet_egress();
       default: $fatal(1, "unknown test %0s", name);
     endcase
   endtask

@@ -887,7 +887,8 @@
       "registers": test_registers();
       "regs_traffic", "regs_latency", "counters_pool", "reset_regs", "regs_meet_enable",
           "regs_meet_stream", "regs_meet_length", "regs_clear_runt", "regs_same_cycle",
-          "counters_cases":
+          "counters_cases", "counters_ring", "regs_ring_marks", "regs_ring_meet",
+          "regs_ring_status", "reset_ring", "regs_meet_egress":
       test_regs_case(name);
       "pool_regs": test_pool_regs();
       "pool_threshold": test_pool_threshold();
