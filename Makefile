@@ -35,9 +35,9 @@ lint:
 	slang -Irtl -f $(RTL_LARGE) --top mtm_top
 	slang -Irtl -f $(RTL_SMALL) --top mtm_top
 
-# test: self-checking unit and top-level tests
+# test: self-checking unit and top-level tests, with the mutants when both are goals
 test:
-	python3 dv/run_tests.py
+	python3 dv/run_tests.py --build-dir $(BUILD_DIR)/test $(TEST_MUTANTS)
 
 # elab: yosys reads the whole design, no latch, loop, undriven or multiply driven net
 elab:

@@ -119,19 +119,25 @@ come from ``draw.py`` as committed with the table.
 Running the mutants
 -------------------
 
-``make mutants`` runs ``dv/mutants/run.py`` with ``MUTANTS_DIR`` (default
-``$(BUILD_DIR)/mutants``) as its scratch and log folder and ``MUTANTS_JOBS``
-cores (default 2). It first builds every named testbench from an unchanged
-copy and runs it. That run must pass, or each mutant of that test ends in
-an error. For each mutant it then copies ``rtl/`` and ``dv/`` again, replaces
-the old text on the line nearest the given one that holds it exactly once
-(the RTL moves on after the draw, and a row whose text is gone from its
-file ends in an error), and builds and runs the test with the copy's own
-``dv/run_tests.py``
-functions, so flags, plusargs and pass lines are those of ``make test``. The
-build starts from the unchanged build's objects. Generated files equal to
-the unchanged ones keep their time stamps, so only the code that the fault
-changed is compiled again. Mutants run in parallel, one core each.
+The mutants are run by the test runner, ``dv/run_tests.py --mutants DIR``,
+with ``MUTANTS_DIR`` (default ``$(BUILD_DIR)/mutants``) as the scratch and
+log folder. The unit builds and unit tests of the runner are the unfaulted
+base. A unit test must pass, or each mutant of that test ends in an error.
+``make mutants`` alone runs the unit tests and the mutants on
+``MUTANTS_JOBS`` cores (default 2) through ``dv/mutants/run.py``, which also
+takes a list of mutant ids. When ``make`` has both ``test`` and ``mutants``
+as goals, as in CI, the runner of ``make test`` takes on the mutants, so
+each unit is built once and one pool of cores serves tests and mutants.
+
+Each mutant starts as soon as its unit build is linked, beside the unfaulted
+run. It copies ``rtl/`` and ``dv/``, replaces the old text on the line
+nearest the given one that holds it exactly once (the RTL moves on after the
+draw, and a row whose text is gone from its file ends in an error), and
+builds and runs the test with the copy's own ``dv/run_tests.py`` functions,
+so flags, plusargs and pass lines are those of ``make test``. The build
+starts from a copy of the unit's objects. Generated files equal to the
+unchanged ones keep their time stamps, so only the code that the fault
+changed is compiled again. Each mutant takes one core.
 
 .. list-table::
    :header-rows: 1

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Build and run the unit and top-level testbenches, print one summary line."""
 import argparse
+import importlib.util
 import os
 import queue
 import re
@@ -16,13 +17,31 @@ VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-W
              "-Irtl"]
 CXX_OPT = "-O1"
 # test sequences are inlined into initial processes of many thousand lines, which gcc takes
-# many minutes to optimize and which cost little at run time
-CXX_SEQUENCE_OPT = "-O0"
+# many minutes to optimize and which cost little at run time. Without exceptions gcc skips the
+# lowering of their cleanups, about a third of its time there, and a sequence neither throws nor
+# catches (gcc would refuse it).
+CXX_SEQUENCE_OPT = "-O0 -fno-exceptions"
 FUNCTION = re.compile(r"^\S.*\) \{$")
 TOP_FILES = {"large": "rtl/mtm_large.f", "small": "rtl/mtm_small.f"}
-BUILD_STEPS = (".verilate", ".compile")
+BUILD_STEPS = (".verilate", ".compile", ".sequences", ".link")
 SECONDS_FILE = ROOT / "dv" / "tests" / "run_seconds.txt"
 CYCLES = re.compile(r"\((\d+) cycles\)|^(?:ERROR )?cycle (\d+):", re.M)
+
+
+def unit_args(test):
+    unit = test.removeprefix("unit_")
+    return ["-f", f"dv/unit/{unit}/files.f", "--top-module", f"tb_mtm_{unit}"]
+
+
+def unit_top(test):
+    return f"tb_mtm_{test.removeprefix('unit_')}"
+
+
+def load_mutants():
+    spec = importlib.util.spec_from_file_location("mutants", ROOT / "dv" / "mutants" / "run.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
 
 
 def read_list(path):
@@ -35,12 +54,13 @@ def read_list(path):
 
 
 class Task:
-    def __init__(self, name, cores, seconds, action, after=None, kind="run"):
+    def __init__(self, name, cores, seconds, action, after=(), kind="run"):
         self.name = name
         self.cores = cores
         self.seconds = seconds
         self.action = action
-        self.after = after
+        self.after = tuple(after) if isinstance(after, (list, tuple)) else \
+            (() if after is None else (after,))
         self.kind = kind
         self.children = []
         self.rank = seconds
@@ -52,8 +72,8 @@ class Task:
 def schedule(tasks, cores):
     """Run tasks on a pool of cores, the longest remaining chain first."""
     for task in tasks:
-        if task.after is not None:
-            task.after.children.append(task)
+        for parent in task.after:
+            parent.children.append(task)
     for task in reversed(tasks):
         task.rank = task.seconds + max((child.rank for child in task.children), default=0)
 
@@ -61,8 +81,9 @@ def schedule(tasks, cores):
 
     def work(task):
         start = time.monotonic()
-        if task.after is not None and not task.after.result[0]:
-            task.result = task.after.result
+        failed = [parent for parent in task.after if not parent.result[0]]
+        if failed:
+            task.result = failed[0].result
         else:
             try:
                 *task.result, task.cpu = task.action()
@@ -79,7 +100,7 @@ def schedule(tasks, cores):
         for task in list(waiting):
             if free <= 0:
                 break
-            if task.after is not None and task.after.wall is None:
+            if any(parent.wall is None for parent in task.after):
                 continue
             waiting.remove(task)
             free -= min(task.cores, cores)
@@ -124,6 +145,13 @@ def verilate(obj, args, log):
     return code == 0, cpu
 
 
+def verilate_model(obj, args, log, top):
+    ok, cpu = verilate(obj, args, log)
+    if ok:
+        prepare_model(obj, top)
+    return ok, cpu
+
+
 def sequence_share(cpp):
     total = initial = 0
     inside = False
@@ -136,7 +164,9 @@ def sequence_share(cpp):
     return initial / max(total, 1)
 
 
-def compile_model(obj, top, log, cores):
+def prepare_model(obj, top):
+    """Write the optimization rules of the model, and the goal mtm_rest for every object but
+    the test sequences."""
     # code that runs once at time zero stays unoptimized, as verilator has it by default
     rules = [f"OPT_FAST := {CXX_OPT}", "OPT_SLOW := -O0", f"OPT_GLOBAL := {CXX_OPT}"]
     sequences = sorted((cpp for cpp in obj.glob(f"V{top}*.cpp") if sequence_share(cpp) > 0.5),
@@ -147,18 +177,53 @@ def compile_model(obj, top, log, cores):
                   f"{cpp.stem}.o: private OPT_SLOW := {CXX_SEQUENCE_OPT}",
                   f"{cpp.stem}.o: private VK_PCH_I_FAST :=",
                   f"{cpp.stem}.o: private VK_PCH_I_SLOW :="]
+    objects = " ".join(f"{cpp.stem}.o" for cpp in sequences)
+    rules += [".PHONY: mtm_rest",
+              f"mtm_rest: $(filter-out {objects},$(VK_OBJS) $(VK_GLOBAL_OBJS) $(VK_USER_OBJS))"]
     (obj / "mtm_opt.mk").write_text("\n".join(rules) + "\n")
     (obj / "sim").unlink(missing_ok=True)
+    return [f"{cpp.stem}.o" for cpp in sequences]
+
+
+def make_model(obj, top, log, cores, goals):
+    code, _, cpu = call(["make", "-C", str(obj), "-f", f"V{top}.mk", "-f", "mtm_opt.mk",
+                         "-j", str(cores)] + goals, log, "a", env=make_env())
+    return code == 0, cpu
+
+
+def compile_part(obj, top, log, cores, part):
+    """One of three steps: the headers and every object but the test sequences ("compile"),
+    beside it the sequences, then the link."""
+    headers = [f"V{top}__pch.h.fast.gch", f"V{top}__pch.h.slow.gch"]
+    if part == "compile":
+        ok, cpu = make_model(obj, top, log, cores, headers)
+        if not ok:
+            return False, cpu
+        ok, more = make_model(obj, top, log, cores, ["mtm_rest"])
+        return ok, cpu + more
+    if part == "sequences":
+        goals = [line.split(":")[0] for line in (obj / "mtm_opt.mk").read_text().splitlines()
+                 if "private OPT_FAST" in line]
+        if not goals:
+            return True, 0.0
+        # the sequences read no precompiled header, and the other step builds those
+        return make_model(obj, top, log, cores,
+                          [option for header in headers for option in ("-o", header)] + goals)
+    ok, cpu = make_model(obj, top, log, cores, ["default"])
+    return ok and (obj / "sim").exists(), cpu
+
+
+def compile_model(obj, top, log, cores):
+    """Compile and link the model in one go."""
+    sequences = prepare_model(obj, top)
 
     # headers, then the sequences ahead of the rest
-    steps = [[f"V{top}__pch.h.fast.gch", f"V{top}__pch.h.slow.gch"],
-             [f"{cpp.stem}.o" for cpp in sequences] + ["default"]]
+    steps = [[f"V{top}__pch.h.fast.gch", f"V{top}__pch.h.slow.gch"], sequences + ["default"]]
     total = 0.0
     for goals in steps:
-        code, _, cpu = call(["make", "-C", str(obj), "-f", f"V{top}.mk", "-f", "mtm_opt.mk",
-                             "-j", str(cores)] + goals, log, "a", env=make_env())
+        ok, cpu = make_model(obj, top, log, cores, goals)
         total += cpu
-        if code != 0:
+        if not ok:
             return False, total
     return (obj / "sim").exists(), total
 
@@ -203,6 +268,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per run")
     parser.add_argument("--build-dir", default=os.environ.get("MTM_BUILD_DIR", "build/test"),
                         help="build and log folder (default MTM_BUILD_DIR or build/test)")
+    parser.add_argument("--mutants", type=Path, metavar="DIR",
+                        help="also run the mutants of dv/mutants/table.tsv on the unit builds, "
+                        "scratch and logs in DIR")
+    parser.add_argument("--mutant-ids", nargs="+", metavar="ID", help="only these mutants")
     opts = parser.parse_args()
     start = time.monotonic()
     build_root = (ROOT / opts.build_dir).resolve()
@@ -226,10 +295,8 @@ def main():
     # collect tests
     tests = []
     for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
-        unit = files.parent.name
-        tests.append((f"unit_{unit}", f"unit_{unit}",
-                      ["-f", str(files.relative_to(ROOT)), "--top-module", f"tb_mtm_{unit}"],
-                      [], r"^PASS\b"))
+        name = f"unit_{files.parent.name}"
+        tests.append((name, name, unit_args(name), [], r"^PASS\b"))
     top_list = ROOT / "dv" / "tests" / "top" / "tests.txt"
     missing = [] if top_list.exists() else [("top_test_list", False, f"{top_list} missing")]
     rows = []
@@ -241,8 +308,22 @@ def main():
                       ["-f", TOP_FILES[build_name], "-f", "dv/tb/files.f",
                        "--top-module", "tb_top"],
                       plusargs, rf"^TEST {re.escape(name.split('.')[0])} PASS"))
+    # the unit tests are the unfaulted base of their mutants
+    mutants, faults, waived = None, [], {}
+    if opts.mutants:
+        mutants = load_mutants()
+        faults = mutants.read_table()
+        if opts.mutant_ids:
+            faults = [row for row in faults if row["id"] in opts.mutant_ids]
+        waived = mutants.read_notes()
+        if len(waived) > mutants.MAX_WAIVERS:
+            print(f"{len(waived)} mutant waivers, at most {mutants.MAX_WAIVERS} are allowed")
+            return 1
+        mutant_out = opts.mutants.resolve()
+        mutant_out.mkdir(parents=True, exist_ok=True)
+    bases = {row["test"] for row in faults}
     if opts.only:
-        tests = [test for test in tests if re.search(opts.only, test[0])]
+        tests = [test for test in tests if re.search(opts.only, test[0]) or test[0] in bases]
     scripts = [("header_map", ["python3", "dv/tests/header/check_header.py"])]
     if opts.only:
         scripts = [s for s in scripts if re.search(opts.only, s[0])]
@@ -250,23 +331,31 @@ def main():
     # one build per binary, then its runs
     tasks, builds = [], {}
     compile_cores = max(1, min(4, opts.jobs))
+    steps = {}
     for name, target, args, plusargs, pattern in tests:
         if target not in builds:
             obj = build_root / target
             top = args[args.index("--top-module") + 1]
             log = build_root / f"{target}.build.log"
             why = f"build failed, see {log_dir}/{target}.build.log"
+
+            def step(part, cores, after, obj=obj, top=top, log=log, why=why, target=target):
+                return Task(f"{target}.{part}", cores,
+                            estimate.get(f"{target}.{part}", longest(f".{part}")),
+                            lambda: outcome(*compile_part(obj, top, log, cores, part), why),
+                            after, kind="build")
+
+            # the test sequences compile on one core beside the rest of the model
             first = Task(f"{target}.verilate", 1,
                          estimate.get(f"{target}.verilate", longest(".verilate")),
-                         lambda obj=obj, args=args, log=log, why=why:
-                         outcome(*verilate(obj, args, log), why),
+                         lambda obj=obj, args=args, log=log, top=top, why=why:
+                         outcome(*verilate_model(obj, args, log, top), why),
                          kind="build")
-            builds[target] = Task(f"{target}.compile", compile_cores,
-                                  estimate.get(f"{target}.compile", longest(".compile")),
-                                  lambda obj=obj, top=top, log=log, why=why:
-                                  outcome(*compile_model(obj, top, log, compile_cores), why),
-                                  first, kind="build")
-            tasks += [first, builds[target]]
+            rest = step("compile", compile_cores, first)
+            sequences = step("sequences", 1, first)
+            builds[target] = step("link", 1, (rest, sequences))
+            steps[target] = (first, rest, sequences, builds[target])
+            tasks += steps[target]
         tasks.append(Task(name, 1, estimate.get(name, longest()),
                           lambda obj=build_root / target, plusargs=plusargs, pattern=pattern,
                           log=build_root / f"{name}.log":
@@ -275,13 +364,31 @@ def main():
     for name, cmd in scripts:
         tasks.append(Task(name, 1, estimate.get(name, 1.0),
                           lambda cmd=cmd, log=build_root / f"{name}.log": script(cmd, log)))
+
+    # a mutant starts from the objects of its unit build beside the unfaulted run, and counts
+    # only if that run passes
+    outcomes = {}
+    unit_runs = {task.name: task for task in tasks if task.kind == "run"}
+
+    def mutant(row):
+        result, why, line, cpu = mutants.run_mutant(mutant_out, row, build_root / row["test"],
+                                                    opts.timeout, waived)
+        outcomes[row["id"]] = (result, why, line)
+        return result in ("killed", "equivalent", "waived"), f"{result}, {why}", cpu
+
+    for row in faults:
+        if row["test"] not in unit_runs:
+            outcomes[row["id"]] = ("error", f"no unit test {row['test']}", row["line"])
+            continue
+        tasks.append(Task(f"mutant_{row['id']}", 1, estimate.get(f"mutant_{row['id']}", 60.0),
+                          lambda row=row: mutant(row), builds[row["test"]], kind="mutant"))
     schedule(tasks, max(1, opts.jobs))
 
     # results with cycles, wall and CPU seconds, then the build steps
     results = [] if opts.only else [(name, ok, why, None) for name, ok, why in missing]
     for task in tasks:
         if task.kind == "run":
-            ran = task.after is None or task.after.result[0]
+            ran = all(parent.result[0] for parent in task.after)
             results.append((task.name, *task.result, task if ran else None))
     passed = failed = 0
     unexpected = []
@@ -300,13 +407,31 @@ def main():
             print(f"{tag:5} {name}: {why}{figures} (log {log_dir}/{name}.log)")
             if name not in known:
                 unexpected.append(name)
-    for target, task in builds.items():
-        first = task.after
-        if first.wall is not None:
-            line = f"build {target}: verilate {first.wall:.0f} s (cpu {first.cpu:.0f} s)"
-            if first.result[0]:
-                line += f", compile {task.wall:.0f} s (cpu {task.cpu:.0f} s)"
-            print(line)
+    if mutants:
+        tally = dict.fromkeys(mutants.RESULTS, 0)
+        for row in faults:
+            task = next((t for t in tasks if t.name == f"mutant_{row['id']}"), None)
+            base = unit_runs.get(row["test"])
+            if base is not None and not base.result[0]:
+                outcomes[row["id"]] = ("error", f"{row['test']} does not pass without the "
+                                       f"mutant", row["line"])
+            elif row["id"] not in outcomes:
+                outcomes[row["id"]] = ("error", task.result[1], row["line"])
+            result, why, line = outcomes[row["id"]]
+            tally[result] += 1
+            figures = f", {task.wall:.0f} s (cpu {task.cpu:.0f} s)" if task and task.wall else ""
+            shown = result.upper() if result in ("survived", "error") else result
+            print(f"{row['id']} {row['unit']:9} {row['file']}:{line} {row['test']}: "
+                  f"{shown} ({why}{figures})")
+            if result in ("survived", "error"):
+                unexpected.append(row["id"])
+        print("mutants: " + ", ".join(f"{tally[name]} {name}" for name in mutants.RESULTS) +
+              f" of {len(faults)}")
+    for target, parts in steps.items():
+        done = [f"{task.name.rsplit('.', 1)[1]} {task.wall:.0f} s (cpu {task.cpu:.0f} s)"
+                for task in parts if task.wall is not None]
+        if done:
+            print(f"build {target}: " + ", ".join(done))
     cpu = sum(task.cpu for task in tasks)
     print(f"wall time {time.monotonic() - start:.0f} s (cpu {cpu:.0f} s) on {opts.jobs} cores")
     (build_root / "run_seconds.txt").write_text(

@@ -5,6 +5,15 @@ MUTANTS_JOBS ?= 2
 
 # every mutant of dv/mutants/table.tsv must be killed by its test, proved equivalent by eqy or
 # waived, so a survivor, a build error or a time-out fails the target
+
+# The mutants start from the unit builds of the test runner. With test also a goal, the runner
+# of make test takes them on, so both share one build of each unit and one pool of cores.
+ifneq ($(and $(filter test,$(MAKECMDGOALS)),$(filter mutants,$(MAKECMDGOALS))),)
+TEST_MUTANTS := --mutants $(MUTANTS_DIR)
+mutants: test
+	@:
+else
 mutants:
 	@mkdir -p $(MUTANTS_DIR)
-	python3 dv/mutants/run.py $(MUTANTS_DIR) --jobs $(MUTANTS_JOBS)
+	python3 dv/mutants/run.py $(MUTANTS_DIR) --jobs $(MUTANTS_JOBS) --build-dir $(BUILD_DIR)/test
+endif

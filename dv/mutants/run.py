@@ -1,32 +1,36 @@
 #!/usr/bin/env python3
-"""Apply each mutant of table.tsv to a copy of rtl/ and dv/, build and run its test there."""
+"""Apply each mutant of table.tsv to a copy of rtl/ and dv/, build and run its test there.
+
+The unit builds and runs of dv/run_tests.py are the unfaulted base, so this script hands the
+work to the test runner with --mutants.
+"""
 import argparse
-import concurrent.futures
 import filecmp
 import importlib.util
 import re
 import shutil
 import subprocess
 import sys
-import threading
-import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 sys.dont_write_bytecode = True
-SECONDS_FILE = ROOT / "dv" / "tests" / "run_seconds.txt"
+TABLE = HERE / "table.tsv"
+WAIVERS = HERE / "waivers.txt"
+MAX_WAIVERS = 2
+RESULTS = ("killed", "equivalent", "waived", "survived", "error")
 # a check, an assertion or the cycle watchdog of a testbench prints one of these
 CHECK_LINE = re.compile(r"^(?:\[\d+\] )?%(?:Error|Fatal)\b.*|assertion \S+ failed.*", re.M)
 
 
-def read_table(path):
+def read_table(path=TABLE):
     lines = [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
     head = lines[0].split("\t")
     return [dict(zip(head, line.split("\t"))) for line in lines[1:]]
 
 
-def read_notes(path):
+def read_notes(path=WAIVERS):
     notes = {}
     if path.exists():
         for line in path.read_text().splitlines():
@@ -66,30 +70,24 @@ def load_runner(work):
     return module
 
 
-def unit_args(test):
-    unit = test.removeprefix("unit_")
-    return ["-f", f"dv/unit/{unit}/files.f", "--top-module", f"tb_mtm_{unit}",
-            "--no-skip-identical"]
-
-
-def build(work, test, log, base=None):
-    """Verilate and compile the test in work; with base, keep the objects of unchanged files."""
+def build(work, test, log, base):
+    """Verilate and compile the test in work from a copy of the base objects, so that make
+    compiles only the files that the fault changed."""
     runner = load_runner(work)
     obj = work / "obj" / test
-    if base is not None:
-        shutil.rmtree(obj, ignore_errors=True)
-        shutil.copytree(base, obj, symlinks=True)
-    ok, cpu = runner.verilate(obj, unit_args(test), log)
+    shutil.rmtree(obj, ignore_errors=True)
+    shutil.copytree(base, obj, symlinks=True)
+    ok, cpu = runner.verilate(obj, runner.unit_args(test) + ["--no-skip-identical"], log)
     if not ok:
         return None, cpu, runner
-    if base is not None:
-        # a generated file equal to the base's gets its time back, so make keeps its object
-        for path in obj.iterdir():
-            old = base / path.name
-            if path.suffix in (".cpp", ".h", ".mk") and old.is_file() and \
-                    filecmp.cmp(path, old, shallow=False):
-                shutil.copystat(old, path)
-    ok, more = runner.compile_model(obj, f"tb_mtm_{test.removeprefix('unit_')}", log, 1)
+
+    # a generated file equal to the base's gets its time back, so make keeps its object
+    for path in obj.iterdir():
+        old = base / path.name
+        if path.suffix in (".cpp", ".h", ".mk") and old.is_file() and \
+                filecmp.cmp(path, old, shallow=False):
+            shutil.copystat(old, path)
+    ok, more = runner.compile_model(obj, runner.unit_top(test), log, 1)
     return (obj if ok else None), cpu + more, runner
 
 
@@ -124,113 +122,50 @@ def equivalent(out, row, config):
     return result.returncode == 0 and re.search(r"Successfully proved designs equivalent", text)
 
 
+def run_mutant(out, row, base, timeout, waived):
+    """Return the result, its reason, the line the fault went to and the CPU seconds."""
+    work = out / row["id"]
+    copy_source(work)
+    try:
+        line = apply_mutant(work, row)
+    except LookupError as error:
+        return "error", str(error), row["line"], 0.0
+    log = out / f"{row['id']}.build.log"
+    obj, cpu, runner = build(work, row["test"], log, base)
+    if obj is None:
+        return "error", f"build failed, see {log}", line, cpu
+    result, why, more = simulate(runner, obj, out / f"{row['id']}.log", timeout)
+    shutil.rmtree(work, ignore_errors=True)
+    if result == "survived":
+        config = HERE / "eqy" / f"{row['id']}.eqy"
+        if config.exists() and equivalent(out, row, config):
+            result, why = "equivalent", f"eqy proves {config.name}"
+        elif config.exists():
+            why = f"eqy does not prove {config.name}, see {out}/eqy_{row['id']}.log"
+        elif row["id"] in waived:
+            result, why = "waived", waived[row["id"]]
+    return result, why, line, cpu + more
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out", type=Path, help="scratch and log folder")
     parser.add_argument("ids", nargs="*", help="only these mutants")
-    parser.add_argument("--jobs", type=int, default=2, help="cores, one build or run each")
-    parser.add_argument("--timeout", type=int, default=1800, help="wall seconds per run")
+    parser.add_argument("--jobs", type=int, default=2, help="cores for builds and runs together")
+    parser.add_argument("--build-dir", type=Path, help="unit builds of the test runner")
     opts = parser.parse_args()
-    out = opts.out.resolve()
-    out.mkdir(parents=True, exist_ok=True)
-    start = time.monotonic()
-
-    rows = read_table(HERE / "table.tsv")
+    rows = read_table()
     if opts.ids:
         rows = [row for row in rows if row["id"] in opts.ids]
-    waived = read_notes(HERE / "waivers.txt")
-    if len(waived) > 2:
-        print(f"{len(waived)} waivers, at most two are allowed")
-        return 1
-    estimate = {}
-    if SECONDS_FILE.exists():
-        for line in SECONDS_FILE.read_text().splitlines():
-            fields = line.split("#", 1)[0].split()
-            if len(fields) == 2:
-                estimate[fields[0]] = float(fields[1])
-
-    def cost(test):
-        return sum(estimate.get(f"{test}{step}", 60) for step in (".verilate", ".compile", ""))
-
-    lock = threading.Lock()
-    cpu_total = [0.0]
-
-    def count(cpu):
-        with lock:
-            cpu_total[0] += cpu
-
-    # the unfaulted copy builds each test once, and each test must pass there
-    tests = sorted({row["test"] for row in rows}, key=lambda test: -cost(test))
-    base = out / "base"
-    copy_source(base)
-    bases = {}
-
-    def base_task(test):
-        t0 = time.monotonic()
-        obj, cpu, runner = build(base, test, out / f"base_{test}.build.log")
-        count(cpu)
-        if obj is None:
-            return test, None, f"build failed, see {out}/base_{test}.build.log", t0
-        result, why, cpu = simulate(runner, obj, out / f"base_{test}.log", opts.timeout)
-        count(cpu)
-        if result != "survived":
-            return test, None, f"fails without a mutant ({why})", t0
-        return test, obj, "passes", t0
-
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        for test, obj, why, t0 in pool.map(base_task, tests):
-            bases[test] = obj
-            print(f"base {test}: {why} ({time.monotonic() - t0:.0f} s)", flush=True)
-
-    def mutant_task(row):
-        t0 = time.monotonic()
-        work = out / row["id"]
-        if bases[row["test"]] is None:
-            return row, "error", f"{row['test']} does not pass without the mutant", t0
-        copy_source(work)
-        try:
-            row = dict(row, line=str(apply_mutant(work, row)))
-        except LookupError as error:
-            return row, "error", str(error), t0
-        log = out / f"{row['id']}.build.log"
-        obj, cpu, runner = build(work, row["test"], log, bases[row["test"]])
-        count(cpu)
-        if obj is None:
-            return row, "error", f"build failed, see {log}", t0
-        result, why, cpu = simulate(runner, obj, out / f"{row['id']}.log", opts.timeout)
-        count(cpu)
-        shutil.rmtree(work / "obj", ignore_errors=True)
-        return row, result, why, t0
-
-    results = []
-    order = sorted(rows, key=lambda row: -cost(row["test"]))
-    with concurrent.futures.ThreadPoolExecutor(opts.jobs) as pool:
-        futures = [pool.submit(mutant_task, row) for row in order]
-        for future in concurrent.futures.as_completed(futures):
-            row, result, why, t0 = future.result()
-            if result == "survived":
-                config = HERE / "eqy" / f"{row['id']}.eqy"
-                if config.exists() and equivalent(out, row, config):
-                    result, why = "equivalent", f"eqy proves {config.name}"
-                elif config.exists():
-                    why = f"eqy does not prove {config.name}, see {out}/eqy_{row['id']}.log"
-                elif row["id"] in waived:
-                    result, why = "waived", waived[row["id"]]
-            results.append((row, result))
-            print(f"{row['id']} {row['unit']:9} {row['file']}:{row['line']} {row['test']}: "
-                  f"{result.upper() if result in ('survived', 'error') else result} ({why}, "
-                  f"{time.monotonic() - t0:.0f} s)", flush=True)
-
-    tally = {}
-    for _, result in results:
-        tally[result] = tally.get(result, 0) + 1
-    print("mutants: " + ", ".join(f"{tally.get(name, 0)} {name}" for name in
-                                  ("killed", "equivalent", "waived", "survived", "error")) +
-          f" of {len(results)}")
-    print(f"wall time {time.monotonic() - start:.0f} s (cpu {cpu_total[0]:.0f} s) "
-          f"on {opts.jobs} cores")
-    bad = tally.get("survived", 0) + tally.get("error", 0)
-    return 1 if bad or any(obj is None for obj in bases.values()) else 0
+    tests = sorted({row["test"] for row in rows})
+    cmd = [sys.executable, str(ROOT / "dv" / "run_tests.py"),
+           "--only", "^(" + "|".join(tests) + ")$", "--jobs", str(opts.jobs),
+           "--mutants", str(opts.out)]
+    if opts.ids:
+        cmd += ["--mutant-ids"] + opts.ids
+    if opts.build_dir:
+        cmd += ["--build-dir", str(opts.build_dir)]
+    return subprocess.call(cmd, cwd=ROOT)
 
 
 if __name__ == "__main__":
