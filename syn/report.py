@@ -83,17 +83,33 @@ def parse_stat(build, top, sram_lib, area_cache):
         local_area[name] = float(body["area"]) - sum(
             count * float(modules[child]["area"]) for child, count in children[name].items())
 
+    # a sub-unit counts towards the unit instance that holds it
+    parents = {child: parent for parent, kids in children.items() for child in kids}
+
+    def unit_of_module(name):
+        if name == top:
+            return "mtm_top (glue)" if base_name(top) == "mtm_top" else base_name(top)
+        if parents.get(name) in (None, top):
+            return base_name(name)
+        return unit_of_module(parents[name])
+
     units = {}
+    submodules = {}
     macros = {}
     for name, body in modules.items():
         count = instances(name)
         if count == 0:
             continue
-        unit = base_name(name) if name != top or base_name(top) != "mtm_top" else "mtm_top (glue)"
+        unit = unit_of_module(name)
         row = units.setdefault(unit, {"instances": 0, "cells": 0, "macros": 0, "area": 0.0,
                                       "macro_area": 0.0})
-        row["instances"] += count
+        if parents.get(name) in (None, top):
+            row["instances"] += count
         row["area"] += count * local_area[name]
+        sub = submodules.setdefault((unit, base_name(name)), {"instances": 0, "cells": 0,
+                                                             "area": 0.0})
+        sub["instances"] += count
+        sub["area"] += count * local_area[name]
         for cell, cells in body["num_cells_by_type"].items():
             cell = strip_name(cell)
             if cell in modules:
@@ -104,7 +120,8 @@ def parse_stat(build, top, sram_lib, area_cache):
                 macros[cell] = macros.get(cell, 0) + count * cells
             else:
                 row["cells"] += count * cells
-    return units, macros
+                sub["cells"] += count * cells
+    return units, submodules, macros
 
 
 def parse_paths(build, name):
@@ -195,7 +212,7 @@ def table(headings, rows):
 
 def report_build(build, sram_lib, area_cache):
     top = build.name
-    units, macros = parse_stat(build, top, sram_lib, area_cache)
+    units, submodules, macros = parse_stat(build, top, sram_lib, area_cache)
     paths = parse_paths(build, "paths.txt")
     internal = parse_paths(build, "internal.txt")
     per_unit = parse_paths(build, "units.txt")
@@ -217,6 +234,12 @@ def report_build(build, sram_lib, area_cache):
                       int(round(totals['macro_area'])), int(round(totals['area']))])
     lines += table(["Unit", "Instances", "Cells", "Macros", "Macro area (um2)", "Area (um2)"],
                    unit_rows)
+    lines.append("")
+
+    lines += ["Cells and area by module", ""]
+    module_rows = [[unit, module, row["instances"], row["cells"], int(round(row["area"]))]
+                   for (unit, module), row in sorted(submodules.items())]
+    lines += table(["Unit", "Module", "Instances", "Cells", "Area (um2)"], module_rows)
     lines.append("")
 
     macro_rows = [[cell, count, f"{area_cache[cell]:.2f}", f"{count * area_cache[cell]:.0f}"]
