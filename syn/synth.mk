@@ -1,5 +1,6 @@
 SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_JOBS ?= 3
+SYN_CACHE ?= $(BUILD_DIR)/syn_cache
 SYN_CELL_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYN_PERIOD_PS = 15625
 SYN_SDC = syn/mtm_top.sdc
@@ -8,15 +9,16 @@ SYN_ENV = TMPDIR=/tmp CELL_LIB=$(SYN_CELL_LIB) SRAM_LIB=$(SRAM_LIB) PERIOD_PS=$(
 
 .PHONY: synth
 
-# The large build is read once, every unit instance below the top is mapped by its own
-# yosys run (SYN_JOBS at a time), and the glue of the top joins the unit netlists.
+# The large build is read once, every distinct unit instance below the top is mapped by its
+# own yosys run (SYN_JOBS at a time), and the glue of the top joins the unit netlists. An
+# unchanged unit is taken from SYN_CACHE.
 synth:
 	rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)/read $(SYN_DIR)/units $(SYN_DIR)/mtm_top
 	start=$$(date +%s) && \
 	$(SYN_ENV) yosys -q -l $(SYN_DIR)/read/synth.log -c syn/synth_read.tcl -- \
 	  $(SYN_DIR)/read $(RTL_LARGE) && \
 	$(SYN_ENV) python3 syn/synth_units.py --rtlil $(SYN_DIR)/read/read.il --script syn/synth.tcl \
-	  --jobs $(SYN_JOBS) --out $(SYN_DIR)/units && \
+	  --jobs $(SYN_JOBS) --out $(SYN_DIR)/units --cache $(SYN_CACHE) && \
 	$(SYN_ENV) yosys -q -l $(SYN_DIR)/mtm_top/synth.log -c syn/synth_join.tcl -- $(SYN_DIR)/mtm_top \
 	  $(SYN_DIR)/units/units.txt $(SYN_DIR)/units/netlists.txt && \
 	echo "synth $$(( $$(date +%s) - start ))" > $(SYN_DIR)/mtm_top/runtime.txt

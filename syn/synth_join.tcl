@@ -27,10 +27,10 @@ map_cells $out_dir
 
 # unit netlists in place of their black boxes
 foreach unit $units {
-  delete [module_pattern $unit]
+  delete =[module_pattern $unit]
 }
 foreach netlist [read_lines $netlists_file] {
-  read_verilog -noattr $netlist
+  read_verilog $netlist
 }
 hierarchy -check -top mtm_top
 check -assert

@@ -1,50 +1,70 @@
 #!/usr/bin/env python3
 import argparse
+import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
-MODULE_LINE = re.compile(r"^module \\(\S+)")
-CELL_LINE = re.compile(r"^\s+cell \\(\S+) \\(\S+)")
+MODULE_BLOCK = re.compile(r"^module \\(\S+)\n(.*?)^end\n", re.S | re.M)
+CELL_LINE = re.compile(r"^\s+cell \\(\S+) \\(\S+)", re.M)
+# names that yosys numbers itself, such as $procmux$1234 (cell types have a single $)
+NUMBERED_NAME = re.compile(r"\$[^\s$]*\$\S*")
 
 
 def read_modules(rtlil):
     modules = {}
-    current = None
-    for line in rtlil.open():
-        match = MODULE_LINE.match(line)
-        if match:
-            current = modules.setdefault(match.group(1), {"lines": 0, "cells": []})
-            continue
-        if current is None:
-            continue
-        if line.startswith("end"):
-            current = None
-            continue
-        current["lines"] += 1
-        match = CELL_LINE.match(line)
-        if match:
-            current["cells"].append((match.group(1), match.group(2)))
+    for match in MODULE_BLOCK.finditer(rtlil.read_text()):
+        name, body = match.groups()
+        modules[name] = {"body": body, "cells": CELL_LINE.findall(body)}
     return modules
 
 
-def subtree_lines(modules, name):
-    body = modules[name]
-    return body["lines"] + sum(subtree_lines(modules, kind)
-                               for kind, _ in body["cells"] if kind in modules)
+def subtree(modules, name, seen=None):
+    seen = [] if seen is None else seen
+    if name not in seen:
+        seen.append(name)
+        for kind, _ in modules[name]["cells"]:
+            if kind in modules:
+                subtree(modules, kind, seen)
+    return seen
+
+
+def unit_path(module, top):
+    return module.split(f"${top}.", 1)[1]
+
+
+def path_pattern(top, path):
+    return re.compile(re.escape(f"${top}.{path}") + r"(?=[.\s\"]|$)", re.M)
+
+
+# Two instances with the same key elaborate to the same logic: their texts agree once the
+# instance path is taken out of the module names and the numbered names are renumbered in
+# order of appearance.
+def unit_key(modules, module, top, salt):
+    path = path_pattern(top, unit_path(module, top))
+    text = "".join(f"module {path.sub('$UNIT', name)}\n{path.sub('$UNIT', modules[name]['body'])}"
+                   for name in subtree(modules, module))
+    names = {}
+    text = NUMBERED_NAME.sub(lambda match: names.setdefault(match.group(0), f"$N{len(names)}"),
+                             text)
+    return hashlib.sha256((salt + text).encode()).hexdigest()
 
 
 def unit_dir(instance):
     return re.sub(r"[^A-Za-z0-9_]+", "_", instance).strip("_")
 
 
-def run_unit(args, unit):
-    module, instance = unit
-    out_dir = args.out / unit_dir(instance)
+def rename_netlist(source, source_path, target, target_path, top):
+    text = source.read_text()
+    target.write_text(path_pattern(top, source_path).sub(f"${top}.{target_path}", text))
+
+
+def run_unit(args, module, out_dir):
     out_dir.mkdir(parents=True, exist_ok=True)
     start = time.time()
     with (out_dir / "yosys.out").open("w") as output:
@@ -55,12 +75,21 @@ def run_unit(args, unit):
             env=dict(os.environ, SYN_READ=str(args.rtlil)))
     seconds = int(time.time() - start)
     (out_dir / "runtime.txt").write_text(f"synth {seconds}\n")
-    netlist = out_dir / "netlist.v"
-    if result.returncode != 0 or not netlist.is_file():
-        print(f"units: {instance} failed after {seconds} s, see {out_dir}/synth.log", flush=True)
-        return None
-    print(f"units: {instance} done in {seconds} s", flush=True)
-    return netlist
+    if result.returncode != 0 or not (out_dir / "netlist.v").is_file():
+        print(f"units: {module} failed after {seconds} s, see {out_dir}/synth.log", flush=True)
+        return False
+    print(f"units: {module} mapped in {seconds} s", flush=True)
+    return True
+
+
+def salt(args):
+    parts = [subprocess.run(["yosys", "-V"], capture_output=True, text=True).stdout]
+    # the unit script and the mapping steps it sources
+    for script in (Path(args.script), Path(args.script).parent / "map.tcl"):
+        parts.append(script.read_text())
+    for name in ("CELL_LIB", "SRAM_LIB", "PERIOD_PS"):
+        parts.append(f"{name}={os.environ.get(name, '')}")
+    return "\n".join(parts)
 
 
 def main():
@@ -70,27 +99,62 @@ def main():
     parser.add_argument("--top", default="mtm_top")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--out", required=True, type=Path)
+    parser.add_argument("--cache", type=Path)
     args = parser.parse_args()
 
     modules = read_modules(args.rtlil)
     if args.top not in modules:
         print(f"units: no module {args.top} in {args.rtlil}", file=sys.stderr)
         return 1
-    units = [(kind, instance) for kind, instance in modules[args.top]["cells"]
-             if kind in modules]
+    units = [kind for kind, _ in modules[args.top]["cells"] if kind in modules]
     if not units:
         print(f"units: {args.top} instantiates no module", file=sys.stderr)
         return 1
+    (args.out / "units.txt").write_text("".join(f"{unit}\n" for unit in units))
 
-    # largest first, so the long runs start at once
-    units.sort(key=lambda unit: subtree_lines(modules, unit[0]), reverse=True)
-    (args.out / "units.txt").write_text("".join(f"{kind}\n" for kind, _ in units))
+    # one mapping for each distinct unit, the largest first
+    key_salt = salt(args)
+    groups = {}
+    for unit in units:
+        groups.setdefault(unit_key(modules, unit, args.top, key_salt), []).append(unit)
+    size = {key: sum(len(modules[name]["body"]) for name in subtree(modules, members[0]))
+            for key, members in groups.items()}
+    order = sorted(groups, key=lambda key: size[key], reverse=True)
+
+    def map_group(key):
+        first = groups[key][0]
+        out_dir = args.out / unit_dir(unit_path(first, args.top))
+        cached = args.cache / key if args.cache else None
+        if cached and (cached / "netlist.v").is_file():
+            out_dir.mkdir(parents=True, exist_ok=True)
+            rename_netlist(cached / "netlist.v", (cached / "path.txt").read_text().strip(),
+                           out_dir / "netlist.v", unit_path(first, args.top), args.top)
+            (out_dir / "runtime.txt").write_text("synth 0\n")
+            print(f"units: {first} taken from {cached}", flush=True)
+        elif not run_unit(args, first, out_dir):
+            return False
+        elif cached:
+            cached.mkdir(parents=True, exist_ok=True)
+            shutil.copy(out_dir / "netlist.v", cached / "netlist.v.part")
+            (cached / "path.txt").write_text(unit_path(first, args.top) + "\n")
+            (cached / "netlist.v.part").rename(cached / "netlist.v")
+        for other in groups[key][1:]:
+            other_dir = args.out / unit_dir(unit_path(other, args.top))
+            other_dir.mkdir(parents=True, exist_ok=True)
+            rename_netlist(out_dir / "netlist.v", unit_path(first, args.top),
+                           other_dir / "netlist.v", unit_path(other, args.top), args.top)
+            (other_dir / "runtime.txt").write_text("synth 0\n")
+            (other_dir / "same_as.txt").write_text(first + "\n")
+        return True
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        netlists = list(pool.map(lambda unit: run_unit(args, unit), units))
-    if any(netlist is None for netlist in netlists):
+        results = list(pool.map(map_group, order))
+    if not all(results):
         return 1
-    (args.out / "netlists.txt").write_text("".join(f"{netlist}\n" for netlist in netlists))
+    print(f"units: {len(units)} instances, {len(groups)} distinct", flush=True)
+    (args.out / "netlists.txt").write_text(
+        "".join(f"{args.out / unit_dir(unit_path(unit, args.top)) / 'netlist.v'}\n"
+                for unit in units))
     return 0
 
 
