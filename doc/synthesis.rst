@@ -1,0 +1,332 @@
+Synthesis and timing
+====================
+
+``make synth`` maps the large build to the IHP SG13G2 standard cells with
+Yosys and times it with OpenSTA at the slow corner (1.08 V, 125 C) and
+64 MHz. Each bank is the kit's one-port 512 x 32 macro, and the other RAMs
+go to the nearest kit macros through the wrappers ``mtm_sram_sp`` and
+``mtm_sram_2p``. The results are those of the whole large build, with
+every unit instance in place.
+
+Flow
+----
+
+The flow has four steps, all run by ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Script
+     - Result
+   * - Read
+     - ``syn/synth_read.tcl``
+     - The large build read once with ``read_slang``, processes converted,
+       written as RTLIL
+   * - Units
+     - ``syn/synth_units.py``, ``syn/synth.tcl``
+     - One Yosys run for each unit instance below the top, ``SYN_JOBS``
+       (3) at a time, each giving a mapped netlist
+   * - Join
+     - ``syn/synth_join.tcl``
+     - The glue logic of ``mtm_top`` mapped with every unit as a black box,
+       then joined with the unit netlists, cell statistics
+   * - Timing
+     - ``syn/sta.tcl``, ``syn/mtm_top.sdc``, ``syn/report.py``
+     - OpenSTA on the joined netlist with the cell and macro Liberty files,
+       and the summary in ``$(BUILD_DIR)/syn/summary.txt``
+
+Slang keeps every instance as its own module, so a unit run sees the
+parameters of its own instance (the 16 egress and gate instances differ in
+their port number). A unit is flattened except for its sub-units
+(``mtm_reserve_be``, ``mtm_egress_reader``, ``mtm_gate_guard`` and the
+like), which keep their own hierarchy so that each ABC run stays small.
+Logic is not optimized across a unit or sub-unit boundary.
+
+Instances whose RTLIL agrees once the instance path is taken out of the
+module names and Yosys's numbered names are renumbered are mapped once,
+and the netlist is copied with the names changed (the 16 ingress
+instances). The copy has the same logic, though a separate mapping of each
+instance can differ from it in a few cells because ABC sees the cells in
+another order. A unit netlist is also kept in ``$(BUILD_DIR)/syn_cache``
+under the same key, which includes the unit script, ``syn/map.tcl``, the
+Yosys version, the Liberty files and the clock. A later run takes an unchanged unit from
+there, so only changed units are mapped again. Remove the folder for a run
+from scratch.
+
+ABC runs this script on every module, with the target delay of one clock
+period, a ``sg13g2_buf_4`` driving every module input and 6 fF on every
+output::
+
+    strash; &get -n; &dch -f; &nf -D 15625; &put;
+    buffer -p; upsize -D 15625; dnsize -D 15625; stime -p
+
+The stock script of the Yosys ``abc`` pass also runs ``&fraig -x``,
+``scorr``, ``dc2`` and ``dretime``. With it, the mapping of ``mtm_reserve``
+had not finished after about an hour and was stopped, so these passes are
+left out. Which of them took the time was not measured.
+
+The cells ``sg13g2_lgcp_1``, ``sg13g2_slgcp_1``, ``sg13g2_sighold`` and
+``sg13g2_dfrbp_2`` are not used.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk_i``
+     - 15.625 ns, ideal before placement
+   * - Input delay, every input but ``clk_i`` and ``rst_ni``
+     - 4.688 ns (30% of the period)
+   * - Output delay, every output
+     - 4.688 ns (30% of the period)
+   * - Input driver
+     - ``sg13g2_buf_4``
+   * - Output load
+     - 6 fF
+
+The port budgets assume that a flop in the neighbouring block drives or
+samples each port and keeps 30% of the cycle for its clock-to-output or
+setup time and the wire to this block.
+
+Timing exceptions
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exception
+     - File
+     - Reason
+   * - ``set_false_path -from [get_ports rst_ni]``
+     - ``syn/mtm_top.sdc``
+     - ``rst_ni`` is asserted asynchronously and released through
+       ``mtm_reset_sync``, so it has no timing relation to ``clk_i``.
+   * - ``set_false_path -through u_reset_sync/rst_no``
+     - ``syn/sta.tcl``
+     - Before placement the synchronized reset is one unbuffered net to
+       every flop. Its recovery and data paths are timed once the reset
+       tree is buffered, so only data pins are timed here.
+
+There is no multicycle path, and no other exception.
+
+Results
+-------
+
+The figures below are from ``make synth`` on the version with the
+multicast ring. Cells are standard cells without the macros, and the area
+includes the macros. The timing is before placement, with an ideal clock
+and no wire load, so it leaves out wires, clock skew and the buffering
+that placement adds.
+
+.. list-table:: Cells and area by unit (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Macros
+     - Area (um2)
+   * - ``mtm_bankarray``
+     - 1
+     - 237,127
+     - 128
+     - 12,604,917
+   * - ``mtm_egress``
+     - 16
+     - 168,658
+     - 0
+     - 2,669,073
+   * - ``mtm_gate``
+     - 16
+     - 341,751
+     - 48
+     - 7,470,152
+   * - ``mtm_gate_timebase``
+     - 1
+     - 5,499
+     - 0
+     - 132,961
+   * - ``mtm_ingress``
+     - 16
+     - 60,073
+     - 48
+     - 8,583,673
+   * - ``mtm_pool``
+     - 1
+     - 52,676
+     - 1
+     - 989,983
+   * - ``mtm_regs``
+     - 1
+     - 74,869
+     - 0
+     - 1,238,052
+   * - ``mtm_reserve``
+     - 1
+     - 143,761
+     - 0
+     - 1,981,794
+   * - ``mtm_reset_sync``
+     - 1
+     - 3
+     - 0
+     - 105
+   * - Total
+     -
+     - 1,084,417
+     - 225
+     - 35,670,712
+
+.. list-table:: Macros (``make synth``)
+   :header-rows: 1
+
+   * - Macro
+     - Count
+     - Area (um2)
+     - Used for
+   * - ``RM_IHPSG13_1P_512x32_c2_bm_bist``
+     - 128
+     - 10,204,147
+     - buffer banks
+   * - ``RM_IHPSG13_2P_1024x32_c2_bm_bist``
+     - 16
+     - 4,226,677
+     - ingress staging
+   * - ``RM_IHPSG13_1P_64x64_c2_bm_bist``
+     - 16
+     - 807,826
+     - ingress descriptors
+   * - ``RM_IHPSG13_2P_512x32_c2_bm_bist``
+     - 17
+     - 2,561,052
+     - ingress cut-through FIFOs, pool descriptor words
+   * - ``RM_IHPSG13_2P_64x32_c2``
+     - 48
+     - 2,525,802
+     - gate lists and close times, time base delay line
+   * - Total
+     - 225
+     - 20,325,504
+     -
+
+.. list-table:: Timing at the slow corner, 15.625 ns (``make synth``)
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Worst negative slack
+     - -14.713 ns
+   * - Total negative slack
+     - -70,405.883 ns
+   * - Worst slack with the paths through ``u_reserve/frontier_o`` cut
+     - +0.77 ns
+   * - Wall time, synthesis (3 Yosys runs at a time, from scratch)
+     - 3,172 s
+   * - Wall time, OpenSTA
+     - 223 s
+
+.. list-table:: Worst setup paths (``make synth``)
+   :header-rows: 1
+
+   * - Slack (ns)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - -14.713
+     - 135
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[28]_reg``
+   * - -14.707
+     - 136
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[33]_reg``
+   * - -14.597
+     - 135
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[11]_reg``
+   * - -14.591
+     - 136
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[0]_reg``
+   * - -14.591
+     - 136
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[1]_reg``
+   * - -14.591
+     - 136
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[2]_reg``
+   * - -14.591
+     - 136
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[3]_reg``
+   * - -14.591
+     - 136
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[4]_reg``
+   * - -14.591
+     - 136
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[5]_reg``
+   * - -14.591
+     - 136
+     - ``u_reserve/dest_q[67]_reg``
+     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[6]_reg``
+
+All ten start at the same flop and end in the same egress instance. The
+path runs through the frontier logic of ``mtm_reserve``, which leaves the
+unit after 19.74 ns, and then through the egress reader, the ring reader
+and the run logic of ``mtm_egress`` (10.4 ns). Every failing endpoint lies
+on a path through ``u_reserve/frontier_o``.
+
+.. list-table:: Worst path into each unit (``make synth``)
+   :header-rows: 1
+
+   * - To unit
+     - Slack (ns)
+     - Levels
+     - Startpoint
+   * - ``-----------------``
+     - -------
+     - ------
+     - ``------------------------------------------``
+   * - ``mtm_egress``
+     - -14.713
+     - 135
+     - ``u_reserve/dest_q[67]_reg``
+   * - ``mtm_pool``
+     - 2.810
+     - 53
+     - ``u_reserve/dest_q[10]_reg``
+   * - ``mtm_gate``
+     - 2.847
+     - 28
+     - ``m_axis_tready_i[10]``
+   * - ``mtm_reserve``
+     - 4.182
+     - 49
+     - ``u_pool/held_o[60]_reg``
+   * - ``mtm_ingress``
+     - 4.766
+     - 13
+     - ``s_axis_tuser_i[281]``
+   * - ``mtm_regs``
+     - 5.767
+     - 16
+     - ``paddr_i[6]``
+   * - ``mtm_bankarray``
+     - 5.911
+     - 29
+     - ``g_ingress[0].u_ingress/sched_req_q[35]_reg``
+   * - ``mtm_gate_timebase``
+     - 6.011
+     - 13
+     - ``time_ns_i[8]``
+   * - ``port``
+     - 10.617
+     - 0
+     - ``g_egress[0].u_egress/u_out/m_tvalid_o_reg``
