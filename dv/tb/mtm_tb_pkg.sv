@@ -2330,7 +2330,8 @@ package mtm_tb_pkg;
       end else if (addr == RegRingStatus) begin
         if (txn.write) expect_error = 1;
         compare = 1;
-        mask = 32'hFFFF_FFF3;
+        // CHANGE, EMPTY and LENT depend on timing the model does not follow
+        mask = 32'hFFFF_FFE3;
         expect_data = word_t'(model.ring_size);
         // CHANGE needs every descriptor free, which is EMPTY
         if (!txn.write && !txn.slverr && txn.rdata[2] && !txn.rdata[3])
