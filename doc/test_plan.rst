@@ -294,6 +294,10 @@ occupancy of at least 1024 words, the reference limit, so that cause is only
 driven together with the limit. The count cycles of reset_discard, bad_dest,
 bad_stream, sched_full, staging_full and ct_errored are not swept against a
 clear. The count cycles of the other counters are not tied to a port event.
+The register tests compare no RING_STATUS bit above EMPTY, so a LENT bit is
+left to the ring tests. Outside ``ring_size``, a refused RING_CFG write of a
+new size is taken as the DUT answers it, because the model does not follow
+the descriptors in use.
 
 The bound checker ``dv/formal/mtm_core_checker.sv`` runs in every top-level
 test with the formal properties written as concurrent assertions.
