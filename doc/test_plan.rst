@@ -295,7 +295,8 @@ driven together with the limit. The count cycles of reset_discard, bad_dest,
 bad_stream, sched_full, staging_full and ct_errored are not swept against a
 clear. The count cycles of the other counters are not tied to a port event.
 The register tests compare no RING_STATUS bit above EMPTY, so a LENT bit is
-left to the ring tests. Outside ``ring_size``, a refused RING_CFG write of a
+left to the ring tests. Outside ``ring_size`` and ``regs_ring_meet``, a refused
+RING_CFG write of a
 new size is taken as the DUT answers it, because the model does not follow
 the descriptors in use.
 
