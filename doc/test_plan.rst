@@ -296,9 +296,8 @@ bad_stream, sched_full, staging_full and ct_errored are not swept against a
 clear. The count cycles of the other counters are not tied to a port event.
 The register tests compare no RING_STATUS bit above EMPTY, so a LENT bit is
 left to the ring tests. Outside ``ring_size`` and ``regs_ring_meet``, a refused
-RING_CFG write of a
-new size is taken as the DUT answers it, because the model does not follow
-the descriptors in use.
+RING_CFG write of a new size is taken as the DUT answers it, because the model
+does not follow the descriptors in use.
 
 The bound checker ``dv/formal/mtm_core_checker.sv`` runs in every top-level
 test with the formal properties written as concurrent assertions.
