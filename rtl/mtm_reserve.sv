@@ -527,14 +527,15 @@ module mtm_reserve
       end
     end
 
+    // one AND-OR per queue, so that no entry waits on the entries before it
     has_writer  = '0;
     writer_next = '0;
     writer_base = '0;
-    for (int unsigned e = 0; e < NumAged; e++) begin
-      if (oldest[e]) begin
-        has_writer[entry_queue[e]] = 1'b1;
-        writer_next[entry_queue[e]] |= entry_next[e];
-        writer_base[entry_queue[e]] |= entry_base[e];
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      for (int unsigned e = 0; e < NumAged; e++) begin
+        has_writer[q] |= oldest[e] && (entry_queue[e] == queue_t'(q));
+        writer_next[q] |= {VposW{oldest[e] && (entry_queue[e] == queue_t'(q))}} & entry_next[e];
+        writer_base[q] |= {VposW{oldest[e] && (entry_queue[e] == queue_t'(q))}} & entry_base[e];
       end
     end
 
