@@ -18,11 +18,12 @@ formal-faults:
 	TMPDIR=/tmp python3 dv/formal/run_faults.py $(FORMAL_DIR)
 
 # each one-line fault of dv/formal/checker_faults.txt must fire its checker assertion in a
-# top-level test, outside CI (CHECKER_COMMIT takes the RTL and testbench from a commit,
+# top-level test, outside CI. One build holds every row behind a select, CHECKER_SEPARATE=1
+# builds a copy per row instead. CHECKER_COMMIT takes the RTL and testbench from a commit,
 # CHECKER_FAULTS names the rows to run in that order, CHECKER_JOBS sets the compile jobs and
-# CHECKER_PARALLEL the rows built at once)
+# CHECKER_PARALLEL the runs at once.
 checker-faults:
 	@mkdir -p $(FORMAL_DIR)
 	python3 dv/formal/run_faults.py --checker --jobs $(or $(CHECKER_JOBS),2) \
-	  --parallel $(or $(CHECKER_PARALLEL),1) \
+	  --parallel $(or $(CHECKER_PARALLEL),1) $(if $(CHECKER_SEPARATE),--separate) \
 	  $(if $(CHECKER_COMMIT),--commit $(CHECKER_COMMIT)) $(FORMAL_DIR)/checker $(CHECKER_FAULTS)

@@ -194,6 +194,138 @@ def copy_source(source, work):
         shutil.copytree(source / part, work / part)
 
 
+SELECT_FILE = "dv/formal/mtm_fault_select.sv"
+SELECT_TEXT = """package mtm_fault_pkg;
+  int unsigned row = 0;
+endpackage
+
+module mtm_fault_select;
+  initial begin
+    if (!$value$plusargs("fault_row=%d", mtm_fault_pkg::row)) begin
+      mtm_fault_pkg::row = 0;
+    end
+  end
+endmodule
+"""
+
+
+def switched_text(old, planted):
+    """One line with each planted variant behind its row select, the old line as the default.
+
+    planted holds (row number, new line) pairs. A continuous assignment and an if condition
+    select between right-hand sides or conditions, a statement between whole statements, a
+    struct field between values, and anything else is taken as an expression.
+    """
+    def select(number):
+        return f"mtm_fault_pkg::row == 32'd{number}"
+
+    if old.startswith("assign ") and old.endswith(";") and " = " in old:
+        target, value = old[len("assign "):-1].split(" = ", 1)
+        head = f"assign {target} = "
+        if not all(new.startswith(head) and new.endswith(";") for _, new in planted):
+            return None
+        arms = "".join(f"({select(n)}) ? ({new[len(head):-1]}) : " for n, new in planted)
+        return f"{head}{arms}({value});"
+    if old.startswith("if (") and old.endswith(") begin"):
+        if not all(new.startswith("if (") and new.endswith(") begin") for _, new in planted):
+            return None
+        arms = "".join(f"({select(n)}) ? ({new[4:-7]}) : " for n, new in planted)
+        return f"if ({arms}({old[4:-7]})) begin"
+    if old.endswith(";"):
+        arms = "".join(f"if ({select(n)}) begin {new} end else " for n, new in planted)
+        return f"{arms}begin {old} end"
+    field = re.fullmatch(r"(\w+): (.*),", old)
+    if field:
+        head = f"{field.group(1)}: "
+        if not all(new.startswith(head) and new.endswith(",") for _, new in planted):
+            return None
+        arms = "".join(f"({select(n)}) ? ({new[len(head):-1]}) : " for n, new in planted)
+        return f"{head}{arms}({field.group(2)}),"
+    arms = "".join(f"({select(n)}) ? ({new}) : " for n, new in planted)
+    return f"({arms}({old}))"
+
+
+def switched_copy(source, work, table):
+    """Copy of source with every row planted behind a select, so one build serves every row.
+
+    Row k of the table is active with +fault_row=k, and no row is active without the plusarg.
+    Returns the rows whose line cannot be planted.
+    """
+    copy_source(source, work)
+    numbers = {row[0]: number for number, row in enumerate(table, start=1)}
+    lines = {}
+    for name, _, _, path, old, new in table:
+        lines.setdefault((path, old), []).append((numbers[name], new))
+    failed = []
+    originals = {path: (source / path).read_text() for path, _ in lines}
+    for (path, old), planted in lines.items():
+        text = (work / path).read_text()
+        variant = switched_text(old, planted)
+        if originals[path].count(old) != 1 or text.count(old) != 1 or variant is None:
+            failed += [name for name, _, _, row_path, row_old, _ in table
+                       if (row_path, row_old) == (path, old)]
+            continue
+        (work / path).write_text(text.replace(old, variant))
+    (work / SELECT_FILE).write_text(SELECT_TEXT)
+    files = work / TOP_FILES["large"]
+    files.write_text(f"{SELECT_FILE}\n" + files.read_text())
+    bind = work / "dv" / "formal" / "mtm_core_bind.sv"
+    bind.write_text(bind.read_text() + "\nbind mtm_top mtm_fault_select u_fault_select ();\n")
+    return failed
+
+
+def run_switched(out, source, table, rows, tests, jobs, parallel):
+    """One build with every row behind its select, then the unfaulted tests and one run per row."""
+    numbers = {row[0]: number for number, row in enumerate(table, start=1)}
+    work = out / "checker_switched"
+    fresh = out / "checker_switched_new"
+    failed = switched_copy(source, fresh, table)
+    for name in failed:
+        print(f"{name}: line not found once or not plantable behind a select", flush=True)
+    if failed:
+        return 1
+    builds = sorted({tests[row[2]][0] for row in rows})
+    if same_source(fresh, work) and all((work / f"obj_{b}" / "sim").is_file() for b in builds):
+        print("switched build of an equal copy reused", flush=True)
+        shutil.rmtree(fresh)
+    else:
+        shutil.rmtree(work, ignore_errors=True)
+        fresh.rename(work)
+        for build in builds:
+            if verilate(work, build, out / f"checker_switched_{build}.build.log", jobs) is None:
+                print(f"switched {build}: build failed, see "
+                      f"{out / f'checker_switched_{build}.build.log'}", flush=True)
+                return 1
+
+    def run_base(test):
+        build, plusargs = tests[test]
+        result = simulate(work, work / f"obj_{build}" / "sim", test, plusargs + FAULT_PLUSARGS,
+                          out / f"checker_base_{test}.log")
+        clean = result["passed"] and result["first"] is None and result["rc"] == 0
+        return clean, (f"base {test}: {'passes, checker silent' if clean else 'FAILS'}"
+                       f"{'' if result['first'] is None else ', first assertion ' + result['first']}")
+
+    def run_fault(row):
+        name, prop, test = row[:3]
+        build, plusargs = tests[test]
+        result = simulate(work, work / f"obj_{build}" / "sim", test,
+                          plusargs + FAULT_PLUSARGS + [f"+fault_row={numbers[name]}"],
+                          out / f"checker_{name}.log", stop_on=prop)
+        fired = f"fires {prop} at {result['seen']}" if result["seen"] else f"NOT CAUGHT by {prop}"
+        return bool(result["seen"]), (f"{name}: {test} {fired} (first checker assertion "
+                                      f"{result['first_checker']}, first assertion {result['first']})")
+
+    ok = True
+    with concurrent.futures.ThreadPoolExecutor(max_workers=parallel) as pool:
+        done = [pool.submit(run_base, test) for test in sorted({row[2] for row in rows})]
+        done += [pool.submit(run_fault, row) for row in rows]
+        for future in concurrent.futures.as_completed(done):
+            caught, report = future.result()
+            ok &= caught
+            print(report, flush=True)
+    return 0 if ok else 1
+
+
 def run_row(out, source, row, tests, builds, jobs):
     """Plant one row's line in its own copy, build, run its test; return (caught, report)."""
     name, prop, test, path, old, new = row
@@ -213,7 +345,7 @@ def run_row(out, source, row, tests, builds, jobs):
                                   f"{result['first_checker']}, first assertion {result['first']})")
 
 
-def run_checker(out, only, commit, jobs, parallel):
+def run_checker(out, only, commit, jobs, parallel, separate):
     out.mkdir(parents=True, exist_ok=True)
     source = ROOT
     if commit:
@@ -223,18 +355,21 @@ def run_checker(out, only, commit, jobs, parallel):
         archive = subprocess.run(["git", "-C", str(ROOT), "archive", commit, "rtl", "dv"],
                                  stdout=subprocess.PIPE, check=True)
         subprocess.run(["tar", "-x", "-C", str(source)], input=archive.stdout, check=True)
-    table = {row[0]: row for row in read_rows(source / "dv" / "formal" / "checker_faults.txt")}
+    listed = read_rows(source / "dv" / "formal" / "checker_faults.txt")
+    table = {row[0]: row for row in listed}
     for name in only:
         if name not in table:
             print(f"{name}: no such row in checker_faults.txt", flush=True)
             return 1
     # named rows run in the order given, so the rows of interest can go first
-    rows = [table[name] for name in only] if only else list(table.values())
+    rows = [table[name] for name in only] if only else listed
     tests = test_table(source)
     for row in rows:
         if row[2] not in tests:
             print(f"{row[0]}: test {row[2]} is not in the test lists", flush=True)
             return 1
+    if not separate:
+        return run_switched(out, source, listed, rows, tests, jobs, parallel)
 
     # Unfaulted build of each needed build, and its tests must pass with a silent checker. A
     # base copy equal to the source keeps its build.
@@ -284,11 +419,13 @@ def main():
                         help="top-level tests against the checker faults")
     parser.add_argument("--commit", help="take rtl/ and dv/ from this commit instead of the tree")
     parser.add_argument("--jobs", type=int, default=2, help="compile jobs of the checker builds")
-    parser.add_argument("--parallel", type=int, default=1, help="checker rows built at once")
+    parser.add_argument("--parallel", type=int, default=1, help="checker runs at once")
+    parser.add_argument("--separate", action="store_true",
+                        help="one copy and build for each checker row instead of one build")
     opts = parser.parse_args()
     out = opts.out.resolve()
     if opts.checker:
-        return run_checker(out, opts.names, opts.commit, opts.jobs, opts.parallel)
+        return run_checker(out, opts.names, opts.commit, opts.jobs, opts.parallel, opts.separate)
     return run_proofs(out, opts.names)
 
 
