@@ -5,4 +5,5 @@ dv/tb/gate/mtm_tb_gate_pkg.sv
 dv/tb/tb_top.sv
 dv/formal/mtm_check_pkg.sv
 dv/formal/mtm_core_checker.sv
+dv/formal/mtm_ring_checker.sv
 dv/formal/mtm_core_bind.sv

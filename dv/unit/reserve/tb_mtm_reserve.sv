@@ -354,6 +354,10 @@ module tb_mtm_reserve;
   int                             n_ring_writes;
   int                             n_desc_full;
   int                             n_ring_full;
+  int                             n_lent_drop;
+  int                             n_lent;
+  int                             n_lend_disabled;
+  bit                             lend_stop_m;
   int                             n_size_ok;
   int                             n_size_error;
   int                             n_hold_cycles;
@@ -400,8 +404,14 @@ module tb_mtm_reserve;
     return seg >= S - ring_bank_count(size) / FixedBanks;
   endfunction
 
+  // a claimed segment held by a queue, lent while the ring was empty
+  function automatic bit ring_lent();
+    for (int s = 0; s < S; s++) if (seg_claimed(ring_size_m, s) && owner_m[s] >= 0) return 1;
+    return 0;
+  endfunction
+
   function automatic int ring_room_m();
-    if (ring_size_m == RingOff) return 0;
+    if (ring_size_m == RingOff || ring_lent()) return 0;
     return ring_word_count(ring_size_m) - ring_distance(ring_rel_m, ring_rsv_m);
   endfunction
 
@@ -485,20 +495,20 @@ module tb_mtm_reserve;
     return -1;
   endfunction
 
+  // the segments of an empty ring are granted too, the lowest number first, until a multicast
+  // frame is refused for one of them
+  function automatic bit grantable(int s);
+    return owner_m[s] < 0 && !(seg_claimed(ring_size_m, s) && (desc_count_m != 0 || lend_stop_m));
+  endfunction
+
   function automatic int lowest_free();
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !seg_claimed(ring_size_m, s)) return s;
+    for (int s = 0; s < S; s++) if (grantable(s)) return s;
     return -1;
   endfunction
 
   function automatic int free_count();
     int count = 0;
-    for (int s = 0; s < S; s++) if (owner_m[s] < 0 && !seg_claimed(ring_size_m, s)) count++;
-    return count;
-  endfunction
-
-  function automatic int unclaimed_count();
-    int count = 0;
-    for (int s = 0; s < S; s++) if (!seg_claimed(ring_size_m, s)) count++;
+    for (int s = 0; s < S; s++) if (grantable(s)) count++;
     return count;
   endfunction
 
@@ -541,6 +551,7 @@ module tb_mtm_reserve;
     ring_rel_m = 0;
     desc_head_m = 0;
     desc_count_m = 0;
+    lend_stop_m = 0;
     for (int d = 0; d < NumDescs; d++) begin
       desc_bits_m[d] = '0;
       desc_words_m[d] = 0;
@@ -885,6 +896,10 @@ module tb_mtm_reserve;
 
     first  = '{default: 0};
     second = '{default: 0};
+    if (free_seg >= 0 && seg_claimed(ring_size_m, free_seg) && !egress_en_m[q]) begin
+      free_seg = -1;
+      n_lend_disabled++;
+    end
     if (records == MaxDetours) n_all_records++;
     if (!queue_m[q].in_pool) begin
       want_pool = cfg_m.enable && records < MaxDetours && (above || words > fixed_free);
@@ -895,6 +910,7 @@ module tb_mtm_reserve;
         owner_m[free_seg] = q;
         link_m[free_seg]  = '0;
         held_m[q]++;
+        if (seg_claimed(ring_size_m, free_seg)) n_lent++;
         queue_m[q].in_pool = 1;
         queue_m[q].seg = free_seg;
         queue_m[q].offset = words;
@@ -930,6 +946,7 @@ module tb_mtm_reserve;
           owner_m[free_seg] = q;
           link_m[free_seg] = '0;
           held_m[q]++;
+          if (seg_claimed(ring_size_m, free_seg)) n_lent++;
           queue_m[q].seg = free_seg;
           queue_m[q].offset = rest;
           if (rest == SegWords) seg_end = free_seg;
@@ -989,7 +1006,9 @@ module tb_mtm_reserve;
       status = RsvRingDrop;
       n_ring_drop++;
       if (desc_count_m == NumDescs) n_desc_full++;
+      else if (ring_lent()) n_lent_drop++;
       else n_ring_full++;
+      if (ring_lent()) lend_stop_m = 1;
       expect_that(!ring_alloc.valid && ref_return == '0, "ring full, nothing allocated");
       return;
     end
@@ -1044,7 +1063,8 @@ module tb_mtm_reserve;
     desc_words_m[desc] = words;
     desc_written_m[desc] = 0;
     desc_count_m++;
-    ring_rsv_m = ring_wrap(base + words);
+    lend_stop_m = 0;
+    ring_rsv_m  = ring_wrap(base + words);
 
     // one reference per accepted destination
     for (int d = 0; d < N; d++) begin
@@ -1976,17 +1996,41 @@ module tb_mtm_reserve;
     be_expect(4, probe, 382, PlaceFixed, "pool full, probe fixed 2");
     be_expect(4, probe, 236, PlaceFixed, "pool full, probe fixed 3");
 
-    // with threshold 0 every frame after the first wants the pool
+    // with threshold 0 every frame after the first wants the pool, and queues whose egress is
+    // disabled take every segment outside the ring but none of the ring's
     set_pool(1, 0);
-    for (int k = 0; k < 4; k++) egress_stall[11+k] = 1;
-    while (free_count() > 0) begin
+    for (int k = 0; k < 4; k++) begin
+      egress_stall[11+k] = 1;
+      egress_en_m[11+k]  = 1'b0;
+    end
+    for (int round = 0; round < 2 || !seg_claimed(ring_size_m, lowest_free()); round++) begin
       for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
       settle();
       guard++;
       expect_that(guard < 60, "pool full, pool did not fill");
     end
-    expect_that(pool_status.in_use == seg_count_t'(unclaimed_count()) && !pool_free_valid,
-                "pool full, in use");
+    for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
+    settle();
+    expect_that(
+        pool_status.in_use == seg_count_t'(S - N / 2 / FixedBanks) && pool_free_valid &&
+                    !ring_lent() && !ring_status.lent,
+        "pool full, no lent segment for a disabled egress");
+    lend_sweep();
+
+    // enabled, they take the ring's segments too
+    egress_en_m = '1;
+    while (free_count() > 0) begin
+      for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
+      settle();
+      guard++;
+      expect_that(guard < 90, "pool full, pool did not fill");
+    end
+    expect_that(
+        pool_status.in_use == seg_count_t'(S) && !pool_free_valid && ring_lent() &&
+                    ring_status.lent,
+        "pool full, the empty ring lends its segments");
+    mc_expect(9, dests(0, 1), 20, RsvRingDrop, '0, "pool full, no ring room while lent");
+    expect_that(lend_stop_m, "pool full, lending stopped");
     set_ring_size(RingFull, 0, "pool full, a full ring claims held segments");
     set_ring_size(RingHalf, 1, "pool full, the size in force");
     be_refused(4, probe, 40, RsvPoolFull, "pool full, detour without a free segment");
@@ -1998,9 +2042,61 @@ module tb_mtm_reserve;
     set_pool(1, 0);
     for (int k = 0; k < 4; k++) drain(11 + k);
     drain(probe);
-    expect_that(free_count() == unclaimed_count(), "pool full, every segment back");
+    expect_that(free_count() == S - N / 2 / FixedBanks && pool_free_valid && !ring_status.lent,
+                "pool full, no lending after the refusal");
     set_ring_size(RingFull, 1, "pool full, full ring again");
-    expect_that(free_count() == S - N / FixedBanks, "pool full, a full ring claims N banks");
+
+    // a ring that holds a frame lends nothing
+    egress_stall[0] = 1;
+    mc_expect(9, dests(0, 1), 20, RsvOk, dests(0, 1), "pool full, ring frame stored");
+    expect_that(free_count() == S - N / FixedBanks && lowest_free() == 0,
+                "pool full, a full ring claims N banks");
+    egress_stall[0] = 0;
+    drain(0);
+    drain(1);
+    wait_ring_empty();
+    expect_that(free_count() == S, "pool full, ring empty again");
+  endtask
+
+  // A unicast frame that takes a claimed segment and a broadcast, requested 0 to 3 cycles apart, so
+  // that the two decisions fall in adjacent cycles in either order. Every segment outside the
+  // ring is held, and the cycle model checks both outcomes.
+  task automatic lend_sweep();
+    int queue = 10;
+    int grant_first = 0;
+    int ring_first = 0;
+    egress_stall[queue] = 1;
+    for (int gap = 0; gap < 4; gap++) begin
+      be_expect(5, queue, 382, PlaceFixed, "lend sweep, fixed");
+      be_frame(5, portmap_t'(1) << queue, 382);
+      steps(gap);
+      be_frame(6, dests(0, 1), 20);
+      be_wait(5);
+      be_wait(6);
+      if (place_m[5] == PlaceDetour) begin
+        expect_that(b_status[6] == RsvRingDrop && lend_stop_m,
+                    "lend sweep, refused after the grant");
+        grant_first++;
+      end else begin
+        expect_that(b_status[6] == RsvOk && place_m[5] == PlaceFixed,
+                    "lend sweep, no claimed segment while the ring holds a frame");
+        ring_first++;
+      end
+      drain(queue);
+      drain(0);
+      drain(1);
+      wait_ring_empty();
+      if (lend_stop_m) begin
+        mc_expect(6, dests(0, 1), 20, RsvOk, dests(0, 1), "lend sweep, ring frame after release");
+        drain(0);
+        drain(1);
+        wait_ring_empty();
+      end
+      egress_stall[queue] = 1;
+    end
+    $display("lend sweep: grant first %0d, ring frame first %0d", grant_first, ring_first);
+    expect_that(grant_first > 0, "lend sweep, a grant decided before the broadcast");
+    egress_stall[queue] = 0;
   endtask
 
   // 412 unread words in the pool segment and 650 in the fixed segment
@@ -2500,7 +2596,7 @@ module tb_mtm_reserve;
     end
     for (int q = 0; q < N; q++) drain(q);
     wait_ring_empty();
-    expect_that(free_count() == unclaimed_count(), "segments left held after the drain");
+    expect_that(free_count() == S, "segments left held after the drain");
 
     $display("cycles %0d checks %0d frames %0d", cycle, checks, n_frames);
     $display("collisions %0d read blocks %0d same-cycle queues %0d back-to-back %0d", n_collision,
@@ -2531,6 +2627,8 @@ module tb_mtm_reserve;
              n_ref_fixed, n_ref_segment, n_ref_return, n_ref_blocked, n_ref_collision);
     $display("ring: writes %0d collisions %0d no descriptor %0d no room %0d sizes %0d refused %0d",
              n_ring_writes, n_ring_collision, n_desc_full, n_ring_full, n_size_ok, n_size_error);
+    $display("lent segments: grants %0d multicast drops %0d refused to a disabled egress %0d",
+             n_lent, n_lent_drop, n_lend_disabled);
     expect_that(n_mc_ok > 200 && n_retry > 20 && n_mc_dest_dropped > 10 && n_dest_drop > 0,
                 "coverage, multicast");
     expect_that(
@@ -2538,6 +2636,7 @@ module tb_mtm_reserve;
         "coverage, references");
     expect_that(n_ring_collision > 10 && n_desc_full > 0 && n_ring_full > 0 && n_size_error > 0,
                 "coverage, ring");
+    expect_that(n_lent > 0 && n_lent_drop > 0 && n_lend_disabled > 0, "coverage, lent segments");
     $display("PASS");
     $finish;
   end
