@@ -105,7 +105,8 @@ module mtm_regs
   } pool_cfg_word_t;
 
   typedef struct packed {
-    logic [WordBits-5:0] reserved;
+    logic [WordBits-6:0] reserved;
+    logic                lent;
     logic                empty;
     logic                change;
     ring_size_e          size;
@@ -522,7 +523,7 @@ module mtm_regs
       gate_req_q  <= '0;
       gate_port_q <= '0;
       ring_req_q  <= '0;
-      ring_status_q <= '{reserved: '0, empty: 1'b1, change: 1'b1, size: RingFull};
+      ring_status_q <= '{reserved: '0, lent: 1'b0, empty: 1'b1, change: 1'b1, size: RingFull};
     end else begin
       pready_q    <= pready_d;
       pslverr_q   <= pslverr_d;
@@ -543,6 +544,7 @@ module mtm_regs
   // ring status as seen by a read in the next setup phase
   assign ring_status_d = '{
           reserved: '0,
+          lent: ring_status_i.lent,
           empty: ring_status_i.empty,
           change: ring_status_i.change,
           size: ring_status_i.size

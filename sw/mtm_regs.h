@@ -42,6 +42,7 @@
 #define MTM_RING_STATUS_SIZE_SHIFT 0u
 #define MTM_RING_STATUS_CHANGE    0x00000004u
 #define MTM_RING_STATUS_EMPTY     0x00000008u
+#define MTM_RING_STATUS_LENT      0x00000010u
 
 /* watermarks, any write restarts */
 #define MTM_POOL_WATERMARK        0x0018u

@@ -38,11 +38,6 @@ module mtm_core_checker
     return int'(bank) >= NumBanks - int'(ring_banks(ring_size_i));
   endfunction
 
-  // pool bank of a segment that a queue can hold
-  function automatic logic seg_bank(bank_t bank);
-    return pool_bank(bank) && !ring_bank(bank);
-  endfunction
-
   function automatic logic bank_of_class(bank_t bank, class_e cls);
     return !pool_bank(bank) && (class_e'((int'(bank) >> FixedShift) >= NumPorts) == cls);
   endfunction
@@ -204,14 +199,16 @@ module mtm_core_checker
     `MTM_ASSERT(WriteOwnClassBank,
                 wr_cmd_i[p].en && !pool_bank(wr_cmd_i[p].bank) |->
                 bank_of_class(wr_cmd_i[p].bank, wr_req_i[p].cls))
-    // ring banks take best-effort frames of any port
+    // A held segment belongs to its holder, lent ring segments included, and a ring bank that no
+    // queue holds takes best-effort ring frames of any port.
     `MTM_ASSERT(WriteOwnSegment,
                 wr_cmd_i[p].en && pool_bank(wr_cmd_i[p].bank) |->
-                wr_req_i[p].cls == ClassBestEffort && (ring_bank(wr_cmd_i[p].bank) ||
-                (seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] &&
-                 seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p])))
+                wr_req_i[p].cls == ClassBestEffort && (seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] ?
+                (seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p]) :
+                ring_bank(wr_cmd_i[p].bank)))
     `MTM_ASSERT(ReadOwnSegment,
-                rd_cmd_i[p].en && seg_bank(rd_cmd_i[p].bank) |->
+                rd_cmd_i[p].en && pool_bank(rd_cmd_i[p].bank) &&
+                (seg_held_q[seg_of_bank(rd_cmd_i[p].bank)] || !ring_bank(rd_cmd_i[p].bank)) |->
                 seg_held_q[seg_of_bank(rd_cmd_i[p].bank)] &&
                 seg_owner_q[seg_of_bank(rd_cmd_i[p].bank)] == port_t'(p))
 
@@ -220,7 +217,7 @@ module mtm_core_checker
                 ref_wr_cmd_i[p].en |-> !held_q[ref_wr_cmd_i[p].bank][ref_wr_cmd_i[p].row])
     `MTM_ASSERT(RefWriteOwnQueue,
                 ref_wr_cmd_i[p].en |->
-                (seg_bank(ref_wr_cmd_i[p].bank) &&
+                (pool_bank(ref_wr_cmd_i[p].bank) &&
                  seg_held_q[seg_of_bank(ref_wr_cmd_i[p].bank)] &&
                  seg_owner_q[seg_of_bank(ref_wr_cmd_i[p].bank)] == port_t'(p)) ||
                 (bank_of_class(ref_wr_cmd_i[p].bank, ClassBestEffort) &&
