@@ -339,165 +339,266 @@ Top-level checker
 -----------------
 
 ``mtm_core_checker`` carries the same properties as concurrent assertions in
-terms of the signals between the ingress, reserve, bank array and egress, and
-``mtm_core_bind.sv`` binds it into ``mtm_top`` in every top-level test of the
-large and small builds. It keeps a shadow of every bank word, held from its
-write until the release point passes it, and compares every read word with
-the shadow two cycles after the read command. Words of scheduled queues are
-released by the release vpos, words of a best-effort fixed segment by the
+terms of the signals between the ingress, reserve, pool, bank array and
+egress, and ``mtm_core_bind.sv`` binds it into ``mtm_top`` in every top-level
+test of the large and small builds. It keeps a shadow of every bank word, held
+from its write until the release point passes it, and compares every read word
+with the shadow two cycles after the read command. Words of scheduled queues
+are released by the release vpos, words of a best-effort fixed segment by the
 fixed count that the egress reports, and a pool segment is released whole
-when the egress or an idle-queue return releases it.
+when the egress or an idle-queue return releases it. Ring words are released
+by the ring release position, which is the ring reservation position less the
+ring occupancy that the pool reports.
 
-A pool bank belongs to the best-effort queue that holds its segment. The
-checker learns the holder from the grants between ``mtm_reserve`` and
-``mtm_pool``, and the destination of each port's best-effort writes from its
-last accepted reservation. A pool write must go to a segment held by the
-writer's destination queue, a pool read to a segment held by the reading
-port's best-effort queue, and a grant to a segment that no queue holds. A
-segment must be released by its holder with every written word read, except
-a segment that held a frame dropped as too long, whose data words the egress
-skips unread.
+A pool bank belongs to the best-effort queue that holds its segment, a lent
+ring segment included. The checker learns the holder from the grants between
+``mtm_reserve`` and ``mtm_pool``, and the destination of each port's
+best-effort writes from its last accepted reservation. A pool write must go to
+a segment held by the writer's destination queue, or to a ring bank whose
+segment no queue holds. A pool read must go to a segment held by the reading
+port's best-effort queue, unless it reads a ring bank whose segment no queue
+holds. A grant must name a segment that no queue holds. A segment must be
+released by its holder with every written word read, except a segment that
+held a frame dropped as too long, whose data words the egress skips unread.
+The checker takes the highest accepted destination of a multicast frame as
+the destination of its writes, because a ring frame cannot be told from a
+unicast frame at these signals. A ring write into a segment lent to that
+queue is therefore not caught by ``WriteOwnSegment``, and only
+``WriteOnFreeWord`` catches it, when it lands on an unread word.
 
-``make checker-faults`` shows that each assertion can fire. For each row of
-``checker_faults.txt`` it copies the RTL and testbench, replaces one line,
-builds the small-build testbench with the options of ``dv/run_tests.py`` and
-runs the named top-level test. The row passes when the test prints the named
-assertion of ``u_core_checker``. The runs raise the Verilator and testbench
-error limits, so that every assertion of the failing cycle is printed, and
-they compile the generated C++ without optimization. The unfaulted copy is
-built and run first, and its tests must pass with the checker silent.
+The reserve writes a multicast reference into each destination's best-effort
+queue through a writer of its own. The reference properties check these
+writes apart from the ingress writes. A reference must go to a free word of
+its own queue (``RefWriteOnFreeWord``, ``RefWriteOwnQueue``), never to a bank
+read in the same cycle (``RefNoWriteOnReadBank``) and never to a bank that an
+ingress write or another reference uses in the same cycle
+(``RefOneWritePerBank``). Two references meet on one bank only if one of them
+lies outside its queue, so that part of ``RefOneWritePerBank`` can fire only
+together with ``RefWriteOwnQueue``, and its row lets a reference meet an
+ingress write.
+The bank helpers ``pool_bank`` and ``seg_of_bank`` are in package
+``mtm_check_pkg``, which the proofs import as well.
 
-The table gives the run of ``make checker-faults CHECKER_COMMIT=40ae296``.
-The RTL of that commit was used because the tree did not build while the pool
-unit was being added. Cycles count from time zero, reset included. In every
-row the named assertion fired in the first cycle in which any assertion
-fired. The unfaulted ``smoke.small`` and ``review.small`` passed with the
-checker silent.
+Planted checker faults
+^^^^^^^^^^^^^^^^^^^^^^
+
+``make checker-faults`` shows that each assertion can fire. Each row of
+``checker_faults.txt`` names one line of the RTL, the line that replaces it,
+an assertion and a small-build top-level test. The rows are deliberate test
+bugs and never part of the product. The target copies the RTL and testbench
+once and plants every row's line in the copy behind a select, so that the
+copy holds the old line and each planted line of that place, and row k is
+active only with the plusarg ``+fault_row=k`` (k counts the rows of the table
+from 1). A continuous assignment or an if condition selects between
+right-hand sides or conditions, and a statement between whole statements.
+Without the plusarg no row is active. The copy is built once with the options
+of ``dv/run_tests.py``, with the generated C++ compiled without optimization.
+Each test of the rows is run first without a fault and must pass with every
+assertion silent. Each row then runs its test with its row selected, and
+passes when the test prints the named assertion of ``u_core_checker``. The
+runs raise the Verilator and testbench error limits, so that every assertion
+of the failing cycle is printed. ``CHECKER_FAULTS`` runs the named rows in
+the order given, ``CHECKER_PARALLEL=2`` runs two tests at a time, and
+``CHECKER_SEPARATE=1`` builds one copy with only the row's line replaced for
+each row instead, which takes a full build per row.
+
+The table gives the run of ``make checker-faults CHECKER_COMMIT=496de4c
+CHECKER_PARALLEL=2 CHECKER_FAULTS=<rows>``, on the version with the
+multicast ring and lent ring segments. Cycles count from time zero, reset
+included. The unfaulted tests ``smoke.small``, ``review.small``,
+``pool_threshold.small``, ``pool_room.small``, ``pool_release.small``,
+``pool_idle.small``, ``ring_order.small``, ``ring_desc.small``,
+``ring_broadcast.small`` and ``ring_broadcast_half.small`` passed with every
+assertion silent. That run held one more row, for the lent-segment case of
+``WriteOwnSegment`` (the ring room ignoring a lent segment, in
+``ring_lend.small``). ``ring_lend.small`` failed without any fault on that
+version, with the pool holding one segment fewer than the model allows, and
+the row was not caught, so it was withdrawn and the lent-segment case is not
+shown to fire.
 
 .. list-table::
    :header-rows: 1
 
    * - Assertion
-     - Fault
+     - Row and planted fault
      - Test
      - Result
    * - ``WriteOnlyGranted``
-     - ``mtm_reserve_arb``: the grant ignores ``live_i``
+     - ``grant_without_request``, ``mtm_reserve_arb``: a write is granted
+       without a live request
      - ``smoke.small``
-     - fires at cycle 12, with ``OneWritePerBank`` in the same cycle
+     - fires at cycle 13, ``OneWritePerBank`` printed first
    * - ``NoWriteOnReadBank``
-     - ``mtm_bankarray``: ``rd_busy_o`` held low
+     - ``write_beside_read``, ``mtm_bankarray``: ``rd_busy_o`` held low
      - ``smoke.small``
      - fires at cycle 174
    * - ``OneWritePerBank``
-     - ``mtm_reserve_arb``: a younger write never loses its bank
+     - ``no_write_loser``, ``mtm_reserve_arb``: a younger write never loses its
+       bank
      - ``review.small``
      - fires at cycle 20332
    * - ``GrantInBound``
-     - ``mtm_bankarray``: bank 2(N + 2) always reported read
+     - ``bank_always_read``, ``mtm_bankarray``: bank 2(N + 2) always reported
+       read
      - ``review.small``
      - fires at cycle 28613
    * - ``ReadValue``
-     - ``mtm_bankarray``: the read crossbar selects the neighbouring bank
+     - ``read_sibling_bank``, ``mtm_bankarray``: the read crossbar selects the
+       neighbouring bank
      - ``smoke.small``
      - fires at cycle 176
    * - ``ReadHeldWord``
-     - ``mtm_reserve_age``: ``older_o`` inverted
+     - ``age_inverted``, ``mtm_reserve_age``: ``older_o`` inverted
      - ``review.small``
      - fires at cycle 20333
    * - ``WriteOnFreeWord``
-     - ``mtm_reserve_sched``: same-cycle reservations all placed at the
-       reservation position
+     - ``same_cycle_overlap``, ``mtm_reserve_sched``: same-cycle reservations
+       all placed at the reservation position
      - ``review.small``
      - fires at cycle 20333
    * - ``RewriteOnHeldHeader``
-     - ``mtm_reserve``: a rewrite goes to the next word instead of the header
+     - ``rewrite_at_next``, ``mtm_reserve``: a rewrite goes to the next word
+       instead of the header
      - ``smoke.small``
      - fires at cycle 457
    * - ``WriteOwnClassBank``
-     - ``mtm_reserve``: every write placed in the scheduled queue
+     - ``sched_in_be_bank``, ``mtm_reserve``: a scheduled word placed in the
+       best-effort queue of its destination
      - ``smoke.small``
-     - fires at cycle 172
+     - fires at cycle 243
    * - ``RoomBound``
-     - ``mtm_reserve_sched``: scheduled reservations accepted without room
+     - ``no_room_check``, ``mtm_reserve_sched``: scheduled reservations
+       accepted without room
      - ``review.small``
      - fires at cycle 25671
    * - ``FrontierBehindRsvPtr``
-     - ``mtm_reserve_sched``: the reservation position advanced one word short
+     - ``rsv_ptr_short``, ``mtm_reserve_sched``: the reservation position
+       advanced one word short
      - ``smoke.small``
      - fires at cycle 458
    * - ``RsvPtrForward``
-     - ``mtm_reserve_sched``: an idle scheduled queue's reservation position
-       falls back to its release position
+     - ``rsv_ptr_back``, ``mtm_reserve_sched``: an idle scheduled queue's
+       reservation position falls back to its release position
      - ``smoke.small``
      - fires at cycle 244
    * - ``ReleaseForward``
-     - ``mtm_egress``: the release position one word behind the header
+     - ``release_behind_header``, ``mtm_egress_reader``: the release position
+       one word behind the header
      - ``smoke.small``
      - fires at cycle 175
-
-These rows were not run again on the version with pool segments. Their lines
-are still found exactly once in its RTL. A row whose line is no longer found
-once fails the target, so such a row must be moved to the new line before the
-target passes again.
-
-The rows for pool segments were run on this version with ``make
-checker-faults CHECKER_JOBS=1 CHECKER_FAULTS="detour_wrong_seg
-record_wrong_seg seg_offered_held seg_released_early idle_return_busy
-fixed_without_room"``. The unfaulted ``pool_threshold.small``,
-``pool_room.small``, ``pool_release.small`` and ``pool_idle.small`` passed
-with the checker silent. The last column names the first assertion printed
-when it is not the named one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Assertion
-     - Fault
-     - Test
-     - Result
    * - ``WriteOwnSegment``
-     - ``mtm_reserve_be``: a detour writes to the other segment than the one
-       granted
+     - ``detour_wrong_seg``, ``mtm_reserve_be``: a detour writes to the other
+       segment than the one granted
      - ``pool_threshold.small``
-     - fires at cycle 3628
+     - fires at cycle 3632
    * - ``ReadOwnSegment``
-     - ``mtm_reserve_be``: a detour record names the other segment
+     - ``record_wrong_seg``, ``mtm_reserve_be``: a detour record names the
+       other segment
      - ``pool_threshold.small``
-     - fires at cycle 5965, after ``ReadHeldWord``
+     - fires at cycle 5953, ``ReadHeldWord`` printed first
    * - ``GrantFreeSegment``
-     - ``mtm_pool``: segment 0 offered while it is held
+     - ``seg_offered_held``, ``mtm_pool``: a held segment offered as free
      - ``pool_room.small``
-     - fires at cycle 9034
+     - fires at cycle 9038
    * - ``SegFreedEmpty``
-     - ``mtm_egress_runs``: the release run ends one word before the segment
+     - ``seg_released_linked``, ``mtm_egress_runs``: a pool segment released
+       once its continuation is set, before the release position reaches its
        end
      - ``pool_release.small``
-     - not caught, the test passes with no assertion
+     - fires at cycle 4641
    * - ``IdleSegFreedEmpty``
-     - ``mtm_reserve_be``: an idle-queue return without the release point at
-       the reservation pointer
+     - ``idle_return_busy``, ``mtm_reserve_be``: the pool told of an idle
+       return whenever the queue stands in a pool segment and no ingress writes
+       to it
      - ``pool_idle.small``
-     - not caught, the test passes with no assertion
+     - fires at cycle 2856
    * - ``RoomBound``
-     - ``mtm_reserve_be``: a frame placed in the fixed segment without room
-     - ``pool_room.small``
-     - not caught by ``RoomBound``. ``WriteOnFreeWord`` fires at cycle 26385,
-       after the RTL's own ``FixedCountBounded`` at cycle 26246
+     - ``fixed_without_room``, ``mtm_reserve_be``: a best-effort frame placed
+       in the fixed segment without room
+     - ``pool_threshold.small``
+     - fires at cycle 4479
+   * - ``WriteOnFreeWord``
+     - ``ring_without_room``, ``mtm_pool``: the ring room is the whole ring,
+       whatever its occupancy
+     - ``ring_desc.small``
+     - fires at cycle 10298
+   * - ``WriteOwnSegment``
+     - ``ring_header_outside``, ``mtm_reserve``: a ring frame's header placed
+       as if the ring had N banks
+     - ``ring_broadcast_half.small``
+     - fires at cycle 625
+   * - ``ReadHeldWord``
+     - ``ring_cleared_at_start``, ``mtm_egress_ring``: the descriptor bit
+       cleared from the first beat on, before the last read
+     - ``ring_broadcast.small``
+     - fires at cycle 1005
+   * - ``RefWriteOnFreeWord``
+     - ``ref_behind_frame``, ``mtm_reserve_be``: a reference in the fixed
+       segment placed one word behind its position
+     - ``ring_order.small``
+     - fires at cycle 229, ``ReadHeldWord`` printed first
+   * - ``RefWriteOwnQueue``
+     - ``ref_in_next_queue``, ``mtm_reserve``: a reference written at the place
+       computed for the next port's queue
+     - ``ring_order.small``
+     - fires at cycle 146
+   * - ``RefNoWriteOnReadBank``
+     - ``ref_ignores_read``, ``mtm_reserve_arb``: a reference writer ignores a
+       read of its bank
+     - ``ring_order.small``
+     - fires at cycle 150
+   * - ``RefOneWritePerBank``
+     - ``ref_never_loses``, ``mtm_reserve_arb``: a reference writer never loses
+       its bank to an older write
+     - ``ring_order.small``
+     - fires at cycle 151
 
 
-Three rows are not caught by their named assertion. ``fixed_without_room`` is
-caught by ``WriteOnFreeWord`` instead, when a frame placed without room
-overwrites an unread fixed word, and the run ended without ``RoomBound``.
-``seg_released_early`` acts only when the release point stands on the last
-word of a pool segment whose continuation is set, and ``pool_release.small``
-was not shown to reach that case, so a test that ends a frame one word before
-a segment end is still needed. ``idle_return_busy`` drops the release
-condition of the idle-queue return, but the egress reports ``be_idle`` only
-while no best-effort frame waits, so with no write and no reservation
-outstanding the queue holds no word and the dropped condition appears to be
-implied at the top level. The reader model of the proofs reports ``be_idle``
-whenever no frame is being read, also while a complete frame waits, which is
-weaker than the specification. ``segs_bmc`` catches the fault through such a
-state, so that row shows that the rule is checked, not that the fault can
-occur with the real egress.
+Every row fires its named assertion. In most rows an assertion of the RTL
+itself fires in the same cycle or earlier, and the test log of each row names
+the first one. The last column names the first checker assertion printed when
+it is not the row's own, in the same cycle or before it. The rows of the
+ring and the references (``ring_without_room`` to ``ref_never_loses``) are
+new in this version.
+
+Four rows of the earlier table were moved, because their lines no longer
+reached the assertion:
+
+* ``sched_in_be_bank`` replaces a row that gave every write the scheduled
+  queue. Best-effort words take their bank from a register that the reserve
+  fills when the word before is granted, so that line changes only the
+  scheduled placement, which already uses the scheduled queue, and
+  ``smoke.small`` passed with the checker silent.
+* ``seg_released_linked`` replaces a row that ended the release run one word
+  early. That fault acts only when a frame ends exactly one word before the
+  end of a linked segment, which ``pool_release.small`` was not shown to
+  reach.
+* ``idle_return_busy`` plants its line where the reserve reports an idle
+  return to the pool, so the pool frees the segment whatever the return
+  condition. The earlier row dropped only the condition that the release
+  position equals the reservation position, and ``pool_idle.small`` passed
+  with the checker silent. The egress reports ``be_idle`` only while no
+  best-effort frame waits, and with no write and no reservation outstanding
+  the queue then holds no unread word. A fault in that condition alone is
+  caught by ``segs_bmc`` only, whose reader model reports ``be_idle`` more
+  often (see Running).
+* ``fixed_without_room`` runs ``pool_threshold.small``, in which a frame meets
+  a full fixed segment with the pool disabled and no pool segment held, so
+  the room bound of the queue is one segment. In ``pool_room.small`` the
+  queue held pool segments, and ``WriteOnFreeWord`` fired instead.
+
+``seg_offered_held`` and ``ring_without_room`` plant the same faults as
+before in the lines that the lending pool rewrote. Two reference rows needed
+a second choice. A row that let references ignore the bank reads of the
+egress passed ``ring_broadcast.small`` with the checker silent, because there
+the queues hold only references, which are read once a frame, so
+``ref_ignores_read`` runs ``ring_order.small``, in which references meet
+unicast frames of their queues. A row in which a reference writer never made
+another writer lose passed ``ring_order.small`` with the checker silent, and
+``ref_never_loses``, in which a reference writer never loses to an older
+writer, replaces it.
+
+The rows ran on one build with the row select. ``CHECKER_SEPARATE=1`` was not
+run to the end on this version, because each of its copies needs a full
+build of the testbench, which took more than 25 minutes a row on the shared
+machine.
