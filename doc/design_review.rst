@@ -118,8 +118,8 @@ Findings on the first plan
      - The ring can be off, and the proofs run with the ring off and with a
        one-bank ring.
      - Cover ``ReleaseBesideWrite`` of the ``reach`` proof, ring off (see
-       Buffer core proofs, Depth). The one-bank ring is not built, so its
-       proofs are not run.
+       Buffer core proofs, Depth). Every proof also runs with a one-bank
+       ring, whose one detour segment cannot reach this case.
    * - 11
      - A detour in a single pool bank takes one write a cycle, so two
        back-to-back long frames in it overflow a 512-word staging RAM.
