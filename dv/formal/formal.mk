@@ -1,7 +1,7 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
 # every task in both configurations, the longest first
 FORMAL_BASE := reach grant_bmc segs_bmc words_bmc own_bmc value_bmc banks_pdr order_bmc ring_bmc
-FORMAL_TASKS := $(foreach task,$(FORMAL_BASE),$(task) $(task)_ring1)
+FORMAL_TASKS := $(foreach task,$(FORMAL_BASE),$(task) $(task)_ring1) lend_ring1
 
 .PHONY: formal formal-faults checker-faults $(addprefix formal-,$(FORMAL_TASKS))
 

@@ -17,6 +17,7 @@ ring_bmc ring bmc
 ring_bmc_ring1 ring bmc
 reach cover
 reach_ring1 cover
+lend_ring1 cover
 
 [options]
 bmc: mode bmc
@@ -32,6 +33,7 @@ pdr: mode prove
 cover: mode cover
 reach: depth 26
 reach_ring1: depth 24
+lend_ring1: depth 24
 multiclock off
 vcd_sim on
 
@@ -59,6 +61,7 @@ ring_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b01000000 -
 ring_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b01000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=0 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
 reach_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
+lend_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -G Covers=1 -f files.f --top mtm_formal_core
 prep -top mtm_formal_core
 
 [files]

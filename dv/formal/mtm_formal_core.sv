@@ -12,7 +12,9 @@ module mtm_formal_core
     parameter int unsigned ReadRun = 0,
     parameter int unsigned SeqW = 3,
     // pool threshold, with the pool enabled
-    parameter int unsigned Threshold = ThresholdReset
+    parameter int unsigned Threshold = ThresholdReset,
+    // covers: 0 frame sequences, 1 lending beside ring decisions
+    parameter int unsigned Covers = 0
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -1238,7 +1240,7 @@ module mtm_formal_core
         end
       end
 
-      if (checking) begin
+      if (checking && Covers == 0) begin
         WordReused : cover (wr_gnt[p] && !wr_req[p].rewrite && write_cell.seq != '0);
       end
 
@@ -1318,7 +1320,6 @@ module mtm_formal_core
   always_ff @(posedge clk_i) begin
     if (checking && Check[5] && pool_grant) begin
       GrantFreeSegment : assert (pool_free_valid && !seg_held_q[pool_free_seg]);
-      GrantOutsideRing : assert (!ring_claims(ring_size, pool_free_seg));
     end
     if (checking && Check[2] && pool_grant) begin
       for (int unsigned s = 0; s < NumPoolSegs; s++) begin
@@ -1372,6 +1373,39 @@ module mtm_formal_core
   logic [NumPorts-1:0][WaitW-1:0] ref_wait_q;
 
   assign ring_checking = checking && Check[6];
+
+  // the ring holds a frame, and lending is stopped by a frame refused while a segment is lent
+  logic ring_used;
+  logic lend_stop_q;
+  logic lend_q;
+
+  always_comb begin
+    ring_used = 1'b0;
+    for (int unsigned i = 0; i < NumDescs; i++) begin
+      ring_used |= desc_q[i].used;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lend_stop_q <= 1'b0;
+      lend_q <= 1'b0;
+    end else begin
+      if (ring_alloc.refused && ((seg_held_q & claimed_segs) != '0)) begin
+        lend_stop_q <= 1'b1;
+      end
+      if (ring_alloc.valid) begin
+        lend_stop_q <= 1'b0;
+      end
+      lend_q <= pool_grant && claimed_segs[pool_free_seg];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (checking && Check[5] && pool_grant && claimed_segs[pool_free_seg]) begin
+      GrantOutsideRing : assert (!ring_used && !ring_alloc.valid && !lend_stop_q);
+    end
+  end
 
   always_comb begin
     for (int unsigned s = 0; s < NumPoolSegs; s++) begin
@@ -1457,7 +1491,7 @@ module mtm_formal_core
         end
         if (wr_cmd[p].en && ring_bank(ring_size, wr_cmd[p].bank)) begin
           RingBankOnlyRing :
-          assert (wr_req[p].cls == ClassBestEffort && ring_writer_d[p]);
+          assert ((wr_req[p].cls == ClassBestEffort && ring_writer_d[p]) ? ring_used : !ring_used);
         end
         if (clear_q[p].valid) begin
           ClearOfSetBit : assert (desc_q[clear_q[p].desc].used && desc_q[clear_q[p].desc].bits[p]);
@@ -1516,7 +1550,7 @@ module mtm_formal_core
 
   // reachability
   always_ff @(posedge clk_i) begin
-    if (checking) begin
+    if (checking && Covers == 0) begin
       TrackedReadBack : cover (track_pipe_q[2] && track_ctx_q >= ctx_t'(NumPorts));
       SecondRead : cover (second_read_q && first_read_q);
       LongWait : cover (wait_q[0] == WaitW'(GrantBound - 1));
@@ -1531,7 +1565,7 @@ module mtm_formal_core
 
   if (RingOn) begin : g_ring_reach
     always_ff @(posedge clk_i) begin
-      if (checking) begin
+      if (checking && Covers == 0) begin
         ReferenceWritten : cover (ref_write != '0);
         RingWordRead : cover (read[0] && read_ring[0]);
         RingFrameCleared : cover (clear_q[0].valid);
@@ -1546,9 +1580,20 @@ module mtm_formal_core
   // a continuation to the next segment needs two segments outside the ring
   if (DetourSegs > 1) begin : g_two_segs
     always_ff @(posedge clk_i) begin
-      if (checking) begin
+      if (checking && Covers == 0) begin
         NextSegmentFollowed : cover (follow_next != '0);
         ReleaseBesideWrite : cover (release_beside_write);
+      end
+    end
+  end
+
+  // a claimed segment lent in one cycle and a ring decision in the next, and a descriptor
+  // allocated in one cycle and a continuation decided in the next
+  if (RingOn) begin : g_lend_reach
+    always_ff @(posedge clk_i) begin
+      if (checking && Covers == 1) begin
+        LendThenMulticast : cover (lend_q && (ring_alloc.valid || ring_alloc.refused));
+        AllocThenContinuation : cover (alloc_q.valid && pool_link_set);
       end
     end
   end

@@ -62,6 +62,16 @@ module mtm_ring_checker
 
   assign desc_freed = desc_q[desc_oldest_q].used && (desc_q[desc_oldest_q].bits == '0);
 
+  // the ring holds a frame
+  logic ring_used;
+
+  always_comb begin
+    ring_used = 1'b0;
+    for (int unsigned i = 0; i < NumDescs; i++) begin
+      ring_used |= desc_q[i].used;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < NumDescs; i++) begin
@@ -195,7 +205,10 @@ module mtm_ring_checker
   `MTM_ASSERT(RingReleaseExact, ring_vpos_t'(ring_rsv_i - ring_status_i.words) == ring_release_q)
   `MTM_ASSERT(DescInOrder,
               ring_alloc_i.valid |-> desc_next_i == desc_alloc_q && !desc_q[desc_alloc_q].used)
-  `MTM_ASSERT(GrantOutsideRing, pool_grant_i |-> !ring_claims(ring_size_i, pool_free_seg_i))
+  // the ring lends its segments only while it holds no frame
+  `MTM_ASSERT(GrantOutsideRing,
+              pool_grant_i && ring_claims(ring_size_i, pool_free_seg_i) |->
+              !ring_used && !ring_alloc_i.valid)
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     // references name their frame and are written within a bound
@@ -211,7 +224,7 @@ module mtm_ring_checker
                 ring_bank(wr_cmd_i[p].bank))
     `MTM_ASSERT(RingBankOnlyRing,
                 wr_cmd_i[p].en && ring_bank(wr_cmd_i[p].bank) |->
-                wr_req_i[p].cls == ClassBestEffort && ring_writer_q[p])
+                ((wr_req_i[p].cls == ClassBestEffort && ring_writer_q[p]) ? ring_used : !ring_used))
 
     // each destination finishes its ring frames in decision order, having read every word
     `MTM_ASSERT(ClearOfSetBit,
