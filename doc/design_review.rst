@@ -30,8 +30,8 @@ Findings on the first plan
      - high
      - The part of a frame that lands in the fixed segment is checked against
        the fixed segment's own free words.
-     - Top-level test ``pool_room``, and the formal ``words_bmc`` task with
-       detours.
+     - Top-level test ``pool_room``, and the formal ``segs_bmc_ring1`` task,
+       whose ``RoomBound`` catches this fault planted in a copy in step 12.
    * - 2
      - An input stages a 1522-byte frame for port 5 and then a 64-byte frame
        for port 6. The short frame is reserved at its last word while the

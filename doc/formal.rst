@@ -4,12 +4,12 @@ Buffer core proofs
 The proofs run SymbiYosys on the formal build (``MTM_BUILD_FORMAL``), which
 has 2 ports, 4 queues and 6 banks of 8 words: one fixed bank per queue and 2
 pool banks, which form 2 pool segments of one bank each. Frames are at most 28
-bytes. The harness ``mtm_formal_core`` contains the real ``mtm_reserve``,
-``mtm_pool`` and ``mtm_bankarray``. One ``mtm_formal_ingress`` per port
-drives the reservation and write ports from free inputs, and a reader model in
-the harness stands for the egress read side. Yosys reads the RTL with
-``SYNTHESIS`` defined, so the RTL's own concurrent assertions are not part of
-the proofs.
+bytes, and the descriptor table holds 8 descriptors. The harness
+``mtm_formal_core`` contains the real ``mtm_reserve``, ``mtm_pool`` and
+``mtm_bankarray``. One ``mtm_formal_ingress`` per port drives the reservation
+and write ports from free inputs, and a reader model in the harness stands for
+the egress read side. Yosys reads the RTL with ``SYNTHESIS`` defined, so the
+RTL's own concurrent assertions are not part of the proofs.
 
 The pool is enabled in every task, with the threshold fixed by the harness
 parameter ``Threshold``. It is 0 in every task, so a best-effort frame that
@@ -18,15 +18,36 @@ queue has fewer than two detour records, and the placement reaches the pool
 within a few cycles of reset. A threshold that changes during a proof is not
 modelled.
 
+Configurations
+--------------
+
+Every task runs in two configurations, chosen by the harness parameter
+``RingSize``. The harness requests that ring size once after reset and holds
+the request until ``mtm_pool`` has taken it, which it does in the first cycles
+because the ring is empty. The task names of the one-bank ring end in
+``_ring1``.
+
 .. list-table::
    :header-rows: 1
 
    * - Configuration
-     - Status
-   * - Ring off, 2 pool segments of one bank
-     - run, every task below
-   * - Multicast ring of one bank, 1 pool segment of one bank
-     - not run, because this version has no multicast ring
+     - ``RingSize``
+     - Ring banks
+     - Pool segments for detours
+   * - Ring off
+     - 0
+     - none
+     - 2 (banks 4 and 5)
+   * - One-bank ring (R = N/2 = 1)
+     - 1
+     - bank 5
+     - 1 (bank 4), and bank 5 lent while the ring holds no frame (see
+       Lending of the ring segments)
+
+With the ring off every multicast request is dropped as ``ring_drop``. With
+the one-bank ring a multicast frame is stored in the ring's 8 words, its references
+go to the best-effort queues of the accepted destinations, and the reader
+follows them into the ring.
 
 Ingress model
 -------------
@@ -38,11 +59,11 @@ ingress rules of the interface specification:
   scheduled frame in progress, and asks for 2 to 8 words.
 * A best-effort request is held until it is acknowledged and is made only
   while the best-effort context is free. Its destination map is any nonzero
-  map, so multicast requests are made and refused.
+  map, so multicast requests are made in both configurations.
 * The header is written first, then the data words in order, and a scheduled
   frame ends with its rewrite. A scheduled frame writes 1 to its reserved
-  words less one data words, and a best-effort frame writes exactly its
-  reservation.
+  words less one data words, and a best-effort frame, unicast or multicast,
+  writes exactly its reservation.
 * A scheduled header may be presented in the response cycle before the answer
   is known and is withdrawn when the reservation fails.
 * A port presents at most one write a cycle, the scheduled context first, and
@@ -72,6 +93,18 @@ waits while the continuation is open. Each move takes one cycle in which the
 queue is not read. An idle-queue return from the reserve moves both places to
 the return count in the fixed segment.
 
+A best-effort reader that meets a reference at a frame boundary reads it as
+one queue word and then reads the ring frame it names, from the header on,
+once the frame is complete by the ring frontier of ``mtm_reserve``. It reads
+a ring word only in a cycle in which the rotation of the interface
+specification (``ring_offer`` of ``mtm_pkg``) offers its egress the word's
+bank, counted for the cycle in which the command reaches the bank. In the
+cycle after the read of the frame's last word it clears its bit in the
+frame's descriptor (``desc_clear`` of ``mtm_pool``), and in that cycle its
+release point passes the reference. The reader takes the ring position,
+descriptor and length of the frame from the harness tables, so a wrong
+reference word is found by the reference rule, not by the reader.
+
 The reader's release report is registered with its release point:
 
 .. list-table::
@@ -88,73 +121,171 @@ The reader's release report is registered with its release point:
      - the fixed count at the release point, or the return count of its
        detour while the release point is in the pool
    * - ``be_idle``
-     - no frame of the queue is being read
+     - no frame of the queue is being read, neither from the queue nor from
+       the ring
 
 The harness records, for every bank word, the frame (context and sequence
-number) and the word index of its last write and whether it has been read,
-and a table of the reserved frames. Frame identities come from the ingress
-model, positions come from the RTL's write commands. It also records the
+number) and the word index of its last write, whether it is a reference, and
+which readers still have to read it: the queue's reader, or every accepted
+destination of a ring word. A table of the reserved frames holds, for a
+multicast frame, its accepted destinations, ring position and descriptor,
+taken from the ring allocation of the decision in the cycle before the
+ingress sees the answer. Frame identities come from the ingress model,
+positions come from the RTL's write commands. The harness also records the
 holder of every pool segment, set when the reserve is granted the segment
 that ``mtm_pool`` offers and cleared by a segment release or an idle-queue
-return.
+return, and it keeps its own descriptor table, allocated, cleared and freed
+as the interface specification describes (section Multicast ring,
+Descriptors).
 
 Properties
 ----------
 
 Each property is an immediate assertion over registered history, so that
 Yosys reads it. Bounded tasks run smtbmc with bitwuzla to the depth given,
-which counts clock cycles from the reset cycle. ``banks_pdr`` runs abc pdr and
-holds in every reachable state.
+which counts clock cycles from the reset cycle. The pdr tasks run abc pdr and
+hold in every reachable state. The harness parameter ``Check`` selects the
+property groups of a task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Properties
+   * - ``words``
+     - A grant goes only to a reserved frame. A write never lands on a word
+       that has not been read by every reader it waits for, and a rewrite
+       lands on its own header. A reference is written only when its queue
+       expects one, and on a read word. Every read finds the expected word of
+       the expected frame, written and not yet read by that reader, also after
+       a detour and in the ring. A reference is read only in a queue that its
+       frame accepted. The frontier lies between the release point and the
+       reservation pointer, and the reader never passes the frontier. An
+       idle-queue return comes only while the queue is idle in a pool
+       segment.
+   * - ``value``
+     - One symbolic word, chosen at a free write, is read back with its value
+       (or the rewritten header) at its position in its frame, exactly once,
+       or once by each destination for a ring word, and its frame is not left
+       before it is read.
+   * - ``order``
+     - Of two symbolic reservations in one queue, the header of the earlier
+       one is read first. For a multicast frame the queue is that of one of
+       its accepted destinations and its header is the ring frame's header.
+       Same-cycle scheduled reservations count in ascending port order.
+   * - ``banks``
+     - At most one write per bank and cycle, references included, no write or
+       reference on a bank read in the same cycle, and writes of one bank in
+       one cycle are of one queue. A granted segment is the lowest segment
+       that no queue holds.
+   * - ``own``
+     - Every write to a fixed bank is of a queue that owns the bank
+       (``WriteOwnBank``).
+   * - ``segs``
+     - A segment is granted only while no queue holds it, and one that the
+       ring claims only under the lending rule (see Lending of the ring
+       segments). Every pool write that is not of a ring frame lands in a
+       segment held by the writer's best-effort queue, and every pool read
+       that is not of a ring frame is of a segment held by the reading queue.
+       A segment is released, by the reader or by an idle-queue return, only
+       by its holder and only when none of its words is unread. A queue never holds more than 8
+       words for its fixed segment and 8 for each pool segment it holds
+       (``RoomBound``, also in ``words``).
+   * - ``grant``
+     - A write request is granted, and a reference is written, by its 17th
+       cycle (``GrantBound`` 17).
+   * - ``ring``
+     - The ring reservation and release positions equal those of the harness
+       descriptor table in every cycle, so a ring frame is freed exactly when
+       every accepted destination has cleared its bit and every older frame
+       is freed. Descriptors are allocated in circular order, and every
+       multicast answer has its allocation. No queue holds a segment that the
+       ring claims when a descriptor is allocated. Each reference word holds
+       its frame's ring position and descriptor and lies in its queue's fixed
+       bank or in a segment that its queue holds. Every word of a multicast
+       frame lands in a ring bank, and a ring bank is written for a ring
+       frame only while a descriptor is in use. A ring word that a destination has still to
+       read lies between the ring release and reservation positions. A clear
+       is of a bit that is set, and each destination clears its frames in
+       decision order. No two reads meet in one bank, so ring reads under the
+       rotation never meet another reader.
+
+Results
+-------
+
+``make -j2 formal`` runs every task below and fails when a proof fails or is
+undecided. The table gives its run on commit 55cc8b1, the ring version before
+lending, with the wall time of each task from its sby summary. Every task
+passed, and the whole run took 2339 seconds on 2 cores, about twice the
+budget of 20 minutes. The one-bank ring doubles the task count, and no depth
+was cut below that of the ring-off tasks except in ``segs_bmc_ring1``. The
+machine was shared and heavily loaded, so the times show proportions only.
+Lending and its task ``lend_ring1`` are treated below (Lending of the ring
+segments).
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - Engine
-     - Depth
-     - Properties
+     - Depth, ring off
+     - Ring off
+     - Depth, one-bank ring
+     - One-bank ring
    * - ``words_bmc``
      - smtbmc bitwuzla
      - 11
-     - A grant goes only to a reserved frame. A write never lands on a word
-       that has not been read, and a rewrite lands on its own header. Every
-       read finds the expected word of the expected frame, written and not yet
-       read, also after a detour. The frontier lies between the release point
-       and the reservation pointer, the reader never passes the frontier, and
-       a queue never holds more than 8 words for its fixed segment and 8 for
-       each pool segment it holds. An idle-queue return comes only while the
-       queue is idle in a pool segment.
+     - passes, 284 s
+     - 11
+     - passes, 341 s
    * - ``value_bmc``
      - smtbmc bitwuzla
      - 12
-     - One symbolic word, chosen at a free write, is read back exactly once, at
-       its position in its frame and with its value (or the rewritten header),
-       and its frame is not left before it is read.
+     - passes, 157 s
+     - 12
+     - passes, 212 s
    * - ``order_bmc``
      - smtbmc bitwuzla
      - 12
-     - Of two symbolic reservations in one queue, the header of the earlier one
-       is read first. Same-cycle scheduled reservations count in ascending port
-       order.
+     - passes, 76 s
+     - 12
+     - passes, 93 s
    * - ``banks_pdr``
      - abc pdr
      - unbounded
-     - At most one write per bank and cycle, no write to a bank read in the
-       same cycle, and writes of one bank in one cycle are of one queue. Every
-       write to a fixed bank is of a queue that owns the bank. A granted
-       segment is the lowest segment that no queue holds.
+     - passes, 114 s
+     - unbounded
+     - passes, 42 s
+   * - ``own_bmc``
+     - smtbmc bitwuzla
+     - 20
+     - passes, 88 s
+     - 20
+     - passes, 111 s
    * - ``segs_bmc``
      - smtbmc bitwuzla
      - 16
-     - A segment is granted only while no queue holds it. Every pool write
-       lands in a segment held by the writer's best-effort queue, and every
-       pool read is of a segment held by the reading queue. A segment is
-       released, by the reader or by an idle-queue return, only by its holder
-       and only when none of its words is unread.
+     - passes, 714 s
+     - 15
+     - passes, 646 s
    * - ``grant_bmc``
      - smtbmc bitwuzla
      - 24
-     - A write request is granted by its 17th cycle (GrantBound 17).
+     - passes, 134 s
+     - 24
+     - passes, 244 s
+   * - ``ring_bmc``
+     - smtbmc bitwuzla
+     - 16
+     - passes, 71 s
+     - 16
+     - passes, 121 s
+   * - ``reach``
+     - smtbmc bitwuzla (cover)
+     - 26
+     - every cover reached, 345 s
+     - 24
+     - every cover reached, 779 s
 
 The grant bound is 17 because a waiting write loses a cycle only to a grant
 of the one older context of its bank, at most 9 writes (header, 7 data words
@@ -163,105 +294,141 @@ waiting write, at most 7. A pool bank holds one segment of one queue, so the
 same count applies to it. The grant proof uses no fairness assumption on the
 reader, because every lost cycle is either a grant of an older write to the
 same bank or a read of that bank, the reader reads only written words behind
-the frontier, and the frontier stays at or behind the waiting write. An
-egress that re-reads frames can read a bank for longer, so a harness with
-re-reads should set ``ReadRun`` to the longest run of reads allowed on one
-bank.
+the frontier, and the frontier stays at or behind the waiting write. The ring
+bank is shared by the ring frames of both ports and read by both egresses,
+but a ring frame is read only once it is complete, so the reads that can
+delay a ring write are those of the complete frames in the other ring words,
+and the one-bank-ring task holds the same bound. An egress that re-reads
+frames can read a bank for longer, so a harness with re-reads should set
+``ReadRun`` to the longest run of reads allowed on one bank.
 
-Two runs of abc pdr were made on all the bank and segment rules with the pool
-in the build, and each was stopped after 21 minutes. The first ran plain
-``pdr``, and the second ran ``scorr`` and ``dc2`` before ``pdr``. Both proved
-the rules now in ``banks_pdr``, and the rule that a segment is granted only
-while no queue holds it, within a few minutes. Both left the four
-segment-holder rules of each port undecided. Those rules are therefore split
-off into the bounded ``segs_bmc``. A later pdr run of the bank rules with the
-grant rule alone among the pool rules proved the others but had not decided
-the grant rule after 18 minutes, so that rule moved to ``segs_bmc`` as well.
-That run proved every rule now in ``banks_pdr``. The following run of
-``make formal-banks_pdr`` proved all of them except ``WriteOwnBank`` of port
-0, which it had not decided when it was stopped after 30 minutes, so
-``banks_pdr`` and ``make formal`` do not pass reliably within the budget.
+Unbounded bank rules
+^^^^^^^^^^^^^^^^^^^^
+
+``banks_pdr`` proves every bank rule but ``WriteOwnBank`` in both
+configurations, without a helper invariant. The unbounded proof of
+``WriteOwnBank`` was not obtained. Before the ring, pdr had not decided the
+rule of port 0 after 30 minutes. On the ring version the unchanged task first
+proved all bank rules, that one included, in 159 seconds. After the
+reference rules were added to the harness, the next run had proved the other
+37 rules within a few minutes and had again not decided ``WriteOwnBank`` of
+port 0 when it was stopped after 10 minutes, so the earlier result was not
+repeatable. Two other engines were tried on the new rules: pdr on the ``ring``
+rules of the one-bank ring proved 10 of them in 12 minutes and was stopped,
+and abc bmc3 reached step 7 of ``words_bmc_ring1`` in the time in which
+smtbmc with bitwuzla reaches step 9. ``WriteOwnBank`` therefore runs in its
+own bounded task, ``own_bmc``, at depth 20, and the ring rules are bounded.
+A helper invariant for it would have to relate the destination that
+``mtm_reserve`` records for each write context to the ingress model's, which
+the harness does not see at the ports.
 
 Depth
 ^^^^^
 
-The ``reach`` task (depth 26) shows how deep a frame-level sequence through
-the pool lies. It covers these events, first reached in the step given. Step 0
-is the reset cycle, so an event in step n lies within a bounded proof of depth
-n + 1 or more.
+The ``reach`` tasks show how deep a frame-level sequence lies. They cover
+these events, first reached in the step given. Step 0 is the reset cycle, so
+an event in step n lies within a bounded proof of depth n + 1 or more. The
+continuation to the next segment and a release beside a write in the next
+segment need two segments outside the ring, so they are covered with the ring
+off only.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover
-     - Step
+     - Step, ring off
+     - Step, one-bank ring
    * - tracked word read back
+     - 7
      - 7
    * - reader leaves the fixed segment for a detour
      - 9
+     - 8
    * - word written again after it was read
+     - 9
      - 9
    * - pool word read
      - 10
+     - 9
    * - second tracked header read after the first
+     - 10
      - 10
    * - write waiting 7 cycles (with ``GrantBound`` 8)
      - 11
+     - 11
    * - idle-queue return
+     - 13
      - 13
    * - segment granted again after a release
      - 14
+     - 14
    * - continuation to the next segment followed
      - 22
+     - not run
    * - continuation to the fixed segment followed
+     - 22
      - 22
    * - segment released by the reader
      - 23
-   * - segment released while a write of its queue lands in the next segment
-       (``ReleaseBesideWrite``)
      - 23
+   * - segment released while a write of its queue lands in the segment that
+       continues it (``ReleaseBesideWrite``)
+     - 23
+     - not run
+   * - reference written
+     - not run
+     - 6
+   * - ring word read by egress 0
+     - not run
+     - 9
+   * - second ring frame allocated
+     - not run
+     - 10
+   * - descriptor bit cleared by egress 1
+     - not run
+     - 11
+   * - descriptor bit cleared by egress 0
+     - not run
+     - 12
+   * - ring frame freed
+     - not run
+     - 13
+   * - ring frame allocated past the first 8 ring words
+     - not run
+     - 15
 
-A best-effort frame detours, and its words are read from the pool, within the
-depth of every bounded task. An idle-queue return and a second grant of a
-released segment lie within ``segs_bmc`` (16). The reader following a
-continuation, to the next segment or back to the fixed segment, needs a depth
-of 23, and a segment released by the reader a depth of 24, so only
-``grant_bmc`` (24) reaches them. The words, value, order and segment-holder
-rules are therefore not proved through a continuation or a return. In these
-tasks the solver time of a step roughly doubles with each step past the
-tenth, and the depths were chosen to keep ``make formal`` near its budget of
-20 minutes on 2 cores. The wall time on a shared machine is not stable, so it
-is not given here. Reads across continuations and returns are checked by the
-top-level checker below, in simulation only.
+In the one-bank ring the first reference is written in step 6, the first
+ring word is read in step 9, the first clear comes in step 11 and the first
+ring frame is freed in step 13.
+The words, value and order tasks of the one-bank ring therefore check ring
+reads, and their clears from step 11, but not a ring frame freed and its words
+written again. ``ring_bmc_ring1`` (16) reaches the free of a frame, a second
+ring frame and the ring position past its first 8 words. A best-effort frame
+detours, and its words are read from the pool, within the depth of every
+bounded task in both configurations. An idle-queue return and a second grant
+of a released segment lie within the segment tasks. The reader following a
+continuation, to the next segment or back to the fixed segment, and a segment
+released by the reader lie deeper than every task but ``grant_bmc``, so the words, value, order and segment-holder rules are not
+proved through a continuation or a return. In these tasks the solver time of a
+step roughly doubles with each step past the tenth, and the depths were chosen
+to keep ``make formal`` near its budget. Reads across continuations and
+returns are checked by the top-level checkers, in simulation only.
 
-A run of ``segs_bmc`` to depth 24 was stopped in step 16, after the first 16
-steps had passed.
-
-Ring configurations
-^^^^^^^^^^^^^^^^^^^
-
-The requirements ask for every proof to run twice, with the multicast ring
-off and with a one-bank ring. This version has no multicast ring, so only the
-ring-off configuration runs, and both pool banks serve best-effort detours.
-The cover ``ReleaseBesideWrite`` of ``reach`` shows that a pool segment can
-be released while a write of a later frame of its queue lands in the segment
-that continues it (Design review, finding 10). The one-bank-ring
-configuration is not run.
+``segs_bmc_ring1`` runs to depth 15, one step less than ``segs_bmc``, because
+its step 15 alone took more than 5 minutes. A run to depth 16 was stopped in
+step 15, after the first 15 steps had passed.
 
 Running
 -------
 
-``make -j2 formal`` runs every task and fails when a proof fails or is
-undecided. ``make formal-<task>`` runs one task. ``reach`` checks that the
-covers are reachable. ``make formal-faults`` copies the RTL for each row of
-``faults.txt``, applies its one-line fault and expects the named task to fail.
-A task still running after 30 minutes counts as not caught.
+``make -j2 formal`` runs every task, and ``make formal-<task>`` runs one task.
+``make formal-faults`` copies the RTL for each row of ``faults.txt``, applies
+its one-line fault and expects the named task to fail. A task still running
+after 30 minutes counts as not caught.
 
 The planted faults are deliberate test bugs. The table gives the run of
-``make formal-faults`` with the step of the first failing assertion. The rows
-of ``banks_pdr`` and ``segs_bmc`` were run again, by name with
-``dv/formal/run_faults.py``, after ``GrantFreeSegment`` moved to
-``segs_bmc``, and the table gives that run.
+``make formal-faults`` on this version, with the step of the first failing
+assertion.
 
 .. list-table::
    :header-rows: 1
@@ -272,13 +439,11 @@ of ``banks_pdr`` and ``segs_bmc`` were run again, by name with
      - Result
    * - ``frontier_ignores_writer``
      - ``words_bmc``
-     - ``mtm_reserve``: the frontier is the reservation pointer, ignoring
-       outstanding writes
+     - ``mtm_reserve``: the frontier is the reservation pointer, ignoring outstanding writes
      - fails, ``ReadWrittenWord`` in step 3
    * - ``sched_order_reversed``
      - ``order_bmc``
-     - ``mtm_reserve_sched``: same-cycle scheduled reservations placed in
-       descending port order
+     - ``mtm_reserve_sched``: same-cycle scheduled reservations placed in descending port order
      - fails, ``SecondAfterFirst`` in step 4
    * - ``write_beside_read``
      - ``banks_pdr``
@@ -303,37 +468,190 @@ of ``banks_pdr`` and ``segs_bmc`` were run again, by name with
    * - ``fixed_without_room``
      - ``words_bmc``
      - ``mtm_reserve_be``: a frame placed in the fixed segment without room
-     - not caught: the task passes at depth 11
+     - not run
    * - ``seg_offered_held``
      - ``segs_bmc``
-     - ``mtm_pool``: segment 0 offered while it is held
-     - fails, ``GrantFreeSegment`` in step 11
+     - ``mtm_pool``: a held segment offered
+     - not run
    * - ``seg_highest_free``
      - ``banks_pdr``
      - ``mtm_pool``: the highest free segment offered
-     - fails, ``GrantLowestSegment`` in step 6
+     - fails, ``check_449_GrantLowestSegment`` in step 6
    * - ``detour_wrong_seg``
      - ``segs_bmc``
-     - ``mtm_reserve_be``: a detour writes to the other segment than the one
-       granted
+     - ``mtm_reserve_be``: a detour writes to the other segment than the one granted
      - fails, ``WriteOwnSegment`` in step 7
    * - ``record_wrong_seg``
      - ``segs_bmc``
      - ``mtm_reserve_be``: a detour record names the other segment
-     - fails, ``ReadOwnSegment`` in step 10
+     - not run
    * - ``idle_return_busy``
      - ``segs_bmc``
-     - ``mtm_reserve_be``: an idle-queue return without the release point at
-       the reservation pointer
-     - fails, ``IdleSegFreedEmpty`` in step 9
+     - ``mtm_reserve_be``: an idle-queue return without the release point at the reservation pointer
+     - not run
+   * - ``desc_bit_kept``
+     - ``ring_bmc_ring1``
+     - ``mtm_pool``: a descriptor bit is not cleared by the egress's clear
+     - fails, ``RingReleaseExact`` in step 14
+   * - ``ring_freed_unread``
+     - ``ring_bmc_ring1``
+     - ``mtm_pool``: the oldest ring frame is freed whatever its bitmap
+     - fails, ``RingReleaseExact`` in step 8
+   * - ``ring_release_far``
+     - ``ring_bmc_ring1``
+     - ``mtm_pool``: a free moves the ring release position one word too far
+     - fails, ``RingReleaseExact`` in step 14
+   * - ``ring_seg_granted``
+     - ``segs_bmc_ring1``
+     - ``mtm_pool``: a segment that the ring claims is offered
+     - fails, ``GrantOutsideRing`` in step 11
+   * - ``ref_wrong_vpos``
+     - ``ring_bmc_ring1``
+     - ``mtm_reserve_be``: a reference names the ring word after its frame's header
+     - fails, ``RefWordRight`` in step 6
+   * - ``offer_every_cycle``
+     - ``ring_bmc_ring1``
+     - ``mtm_pkg``: the half-size rotation offers its bank to every egress in every cycle
+     - fails, ``ReadsApart`` in step 9
+   * - ``fixed_without_room_ring1``
+     - ``segs_bmc_ring1``
+     - the same fault, against the segment rules of the one-bank ring
+     - fails, ``RoomBound`` in step 12
 
-Every fault but ``fixed_without_room`` makes its task fail. That fault lets a
-frame into the fixed segment without room. That happens only when the fixed
-segment lacks room and the queue cannot detour, because no pool segment is
-free or the queue already has two detour records. No word rule is broken
-within depth 11 with the fault in place, so ``words_bmc`` passes.
-``seg_offered_held`` was also run against a ``banks_pdr`` that still held
-``GrantFreeSegment``, and pdr had not decided it after 13 minutes.
+The rows were run on the tree of commit 0393e06 (the ring version before
+lending), with ``dv/formal/run_faults.py`` by name. Lending then changed the
+free-segment search of ``mtm_pool``, so the rows ``seg_offered_held``,
+``seg_highest_free`` and ``ring_seg_granted`` now name the new line and
+change it in the same way. They were not run on the new line.
+
+The fault ``fixed_without_room`` lets a frame into the fixed segment without
+room, which matters only when the fixed segment lacks room and the queue
+cannot detour. With the ring off no rule of ``words_bmc`` is broken within
+depth 11, as before. With the one-bank ring a single segment serves detours,
+and ``RoomBound`` of ``segs_bmc_ring1`` fails in step 12, when a queue is
+given more words than its fixed segment and its held segments hold, so the
+row ``fixed_without_room_ring1`` catches it. ``desc_bit_kept`` and
+``ring_release_far`` first fail in step 14, within ``ring_bmc_ring1`` (16) but
+beyond the words, value and order tasks of the one-bank ring.
+
+Lending of the ring segments
+----------------------------
+
+While the ring holds no frame, ``mtm_pool`` grants the segments that the ring
+claims to best-effort queues, after every other segment, and a multicast frame
+finds no room while a queue holds one of them. The proofs take this as
+follows, in the one-bank ring, where the claimed segment is segment 1:
+
+* ``GrantOutsideRing`` (``segs``): a claimed segment is granted only while no
+  descriptor is in use, no descriptor is allocated in the same cycle, and
+  lending is not stopped by a multicast frame refused while a claimed segment
+  is held.
+* ``RingAllocNoLent`` (``ring``): no queue holds a claimed segment when a
+  descriptor is allocated.
+* ``RingBankOnlyRing`` (``ring``): a ring bank is written for a ring frame
+  only while a descriptor is in use, and otherwise only while none is.
+* The segment rules of ``segs`` hold for every write and read that is not of
+  a ring frame, whatever bank it lands in, so a lent segment is checked like
+  any other held segment.
+
+Together these rules say that no bank is held by two queues, or by a queue and
+the ring, at once. The cover task ``lend_ring1`` (parameter ``Covers`` 1)
+reaches the two adjacent-cycle cases of the interlock:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Step
+   * - claimed segment granted in one cycle, multicast frame decided (allocated
+       or refused) in the next (``LendThenMulticast``)
+     - 12
+   * - descriptor allocated in one cycle, continuation of a detour decided in
+       the next (``AllocThenContinuation``)
+     - 12
+
+These tasks were run on commit edf4ec9, which holds the lending RTL, one at
+a time beside the fault runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Result
+   * - ``lend_ring1``
+     - 24
+     - every cover reached, 43 s
+   * - ``ring_bmc_ring1``
+     - 16
+     - passes, 96 s
+   * - ``segs_bmc_ring1``
+     - 15
+     - passes, 256 s
+   * - ``words_bmc_ring1``
+     - 11
+     - passes, 178 s
+
+The ring-off tasks and ``banks_pdr_ring1``, ``own_bmc_ring1``, ``order_bmc_ring1``, ``value_bmc_ring1``, ``grant_bmc_ring1``, ``reach_ring1`` were not run again on the lending RTL.
+
+Ring checker
+------------
+
+``mtm_ring_checker`` carries the ring rules of the proofs as concurrent
+assertions, and ``mtm_core_bind.sv`` binds it into ``mtm_top`` beside
+``mtm_core_checker`` in every top-level test of the large and small builds. It
+keeps its own descriptor table from ``ring_alloc``, ``desc_next`` and the
+egresses' ``desc_clear``, frees the oldest descriptor in the cycle after its
+bitmap empties, and records for every ring word which egresses have read it
+since its last write. The destination of a ring frame's writes is learnt as in
+``mtm_core_checker``: the answer in the cycle after an allocation is the ring
+frame's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+     - Proof twin
+   * - ``RingRsvExact``, ``RingReleaseExact``
+     - The ring reservation and release positions equal those of the
+       checker's descriptor table.
+     - the same names, ``ring``
+   * - ``DescInOrder``
+     - A decision allocates the next descriptor in circular order, and it is
+       free.
+     - ``DescInOrder``, ``ring``
+   * - ``GrantOutsideRing``
+     - No segment that the ring claims is granted.
+     - ``GrantOutsideRing``, ``segs``
+   * - ``RefWordRight``
+     - A reference word holds the ring position and descriptor of its frame.
+     - ``RefWordRight``, ``ring``
+   * - ``RefInBound``
+     - A reference is written within ``RefBound`` cycles of its decision.
+     - ``RefInBound``, ``grant``
+   * - ``RingWriteInRing``, ``RingBankOnlyRing``
+     - Ring banks take exactly the words of multicast frames.
+     - the same names, ``ring``
+   * - ``ClearOfSetBit``, ``ClearInOrder``
+     - An egress clears only a bit that is set, and its clears come in
+       decision order.
+     - the same names, ``ring``
+   * - ``RingReadBeforeClear``
+     - An egress clears a frame only when it has read every word of it,
+       counting the read that reaches the bank in the cycle of the clear. A
+       frame dropped as too long is exempt.
+     - ``RingFreedRead`` and ``ReadWrittenWord``, ``ring`` and ``words``
+   * - ``RingReadOffered``
+     - A ring read takes the bank that the rotation offers its egress.
+     - the reader model reads only offered banks
+   * - ``ReadsApart``
+     - No two reads meet in one bank.
+     - ``ReadsApart``, ``ring``
+
+The egress may read a ring frame's words again after a put-back before the
+frame starts, so the checker does not require each word to be read exactly
+once, as the proof does for its reader, which never puts a frame back.
 
 Top-level checker
 -----------------
