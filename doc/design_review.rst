@@ -605,4 +605,8 @@ sees the 32 segments of a ring that is off.
        top-level test sweeps a broadcast request across the cycle of a
        claimed-segment grant and across the cycle in which the last descriptor
        is freed.
-     - Not fixed in this version.
+     - Formal ``lend_ring1`` reaches both pairs in step 12 with the one-bank
+       ring, and ``segs_bmc_ring1`` (15) and ``ring_bmc_ring1`` (16) hold
+       ``GrantOutsideRing`` and ``RingAllocNoLent`` on the lending RTL (see
+       Buffer core proofs, Lending of the ring segments). The pipeline model
+       and the directed test are not covered by the proofs.
