@@ -399,8 +399,7 @@ off only.
 
 In the one-bank ring the first reference is written in step 6, the first
 ring word is read in step 9, the first clear comes in step 11 and the first
-ring frame is freed in step 13.
-The words, value and order tasks of the one-bank ring therefore check ring
+ring frame is freed in step 13. The words, value and order tasks of the one-bank ring therefore check ring
 reads, and their clears from step 11, but not a ring frame freed and its words
 written again. ``ring_bmc_ring1`` (16) reaches the free of a frame, a second
 ring frame and the ring position past its first 8 words. A best-effort frame
@@ -408,10 +407,12 @@ detours, and its words are read from the pool, within the depth of every
 bounded task in both configurations. An idle-queue return and a second grant
 of a released segment lie within the segment tasks. The reader following a
 continuation, to the next segment or back to the fixed segment, and a segment
-released by the reader lie deeper than every task but ``grant_bmc``, so the words, value, order and segment-holder rules are not
-proved through a continuation or a return. In these tasks the solver time of a
-step roughly doubles with each step past the tenth, and the depths were chosen
-to keep ``make formal`` near its budget. Reads across continuations and
+released by the reader lie deeper than every task but ``grant_bmc``, so the
+words, value, order and segment-holder rules are not proved through a
+continuation or a return. In these tasks the solver time of a step roughly
+doubles with each step past the tenth. The depths of the ring-off tasks were
+chosen to keep ``make formal`` near its budget before the one-bank ring was
+added. Reads across continuations and
 returns are checked by the top-level checkers, in simulation only.
 
 ``segs_bmc_ring1`` runs to depth 15, one step less than ``segs_bmc``, because
@@ -426,9 +427,8 @@ Running
 its one-line fault and expects the named task to fail. A task still running
 after 30 minutes counts as not caught.
 
-The planted faults are deliberate test bugs. The table gives the run of
-``make formal-faults`` on this version, with the step of the first failing
-assertion.
+The planted faults are deliberate test bugs. The table gives the step of the
+first failing assertion of each row.
 
 .. list-table::
    :header-rows: 1
@@ -468,15 +468,15 @@ assertion.
    * - ``fixed_without_room``
      - ``words_bmc``
      - ``mtm_reserve_be``: a frame placed in the fixed segment without room
-     - not run
+     - not caught: the task passes
    * - ``seg_offered_held``
      - ``segs_bmc``
      - ``mtm_pool``: a held segment offered
-     - not run
+     - fails, ``GrantFreeSegment`` in step 11
    * - ``seg_highest_free``
      - ``banks_pdr``
      - ``mtm_pool``: the highest free segment offered
-     - fails, ``check_449_GrantLowestSegment`` in step 6
+     - fails, ``GrantLowestSegment`` in step 6
    * - ``detour_wrong_seg``
      - ``segs_bmc``
      - ``mtm_reserve_be``: a detour writes to the other segment than the one granted
@@ -484,11 +484,11 @@ assertion.
    * - ``record_wrong_seg``
      - ``segs_bmc``
      - ``mtm_reserve_be``: a detour record names the other segment
-     - not run
+     - fails, ``ReadOwnSegment`` in step 10
    * - ``idle_return_busy``
      - ``segs_bmc``
      - ``mtm_reserve_be``: an idle-queue return without the release point at the reservation pointer
-     - not run
+     - fails, ``IdleSegFreedEmpty`` in step 9
    * - ``desc_bit_kept``
      - ``ring_bmc_ring1``
      - ``mtm_pool``: a descriptor bit is not cleared by the egress's clear
@@ -521,8 +521,10 @@ assertion.
 The rows were run on the tree of commit 0393e06 (the ring version before
 lending), with ``dv/formal/run_faults.py`` by name. Lending then changed the
 free-segment search of ``mtm_pool``, so the rows ``seg_offered_held``,
-``seg_highest_free`` and ``ring_seg_granted`` now name the new line and
-change it in the same way. They were not run on the new line.
+``seg_highest_free`` and ``ring_seg_granted`` now name the new line. The first
+two change it as before, and ``ring_seg_granted`` now lets a claimed segment
+be granted while a descriptor is in use. The three rows were not run on the
+new line.
 
 The fault ``fixed_without_room`` lets a frame into the fixed segment without
 room, which matters only when the fixed segment lacks room and the queue
@@ -591,8 +593,20 @@ a time beside the fault runs:
    * - ``words_bmc_ring1``
      - 11
      - passes, 178 s
+   * - ``banks_pdr_ring1``
+     - unbounded
+     - passes, 30 s
+   * - ``own_bmc_ring1``
+     - 20
+     - passes, 78 s
+   * - ``order_bmc_ring1``
+     - 12
+     - passes, 47 s
+   * - ``value_bmc_ring1``
+     - 12
+     - passes, 88 s
 
-The ring-off tasks and ``banks_pdr_ring1``, ``own_bmc_ring1``, ``order_bmc_ring1``, ``value_bmc_ring1``, ``grant_bmc_ring1``, ``reach_ring1`` were not run again on the lending RTL.
+The ring-off tasks and ``grant_bmc_ring1``, ``reach_ring1`` were not run again on the lending RTL.
 
 Ring checker
 ------------
