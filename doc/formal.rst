@@ -636,7 +636,8 @@ frame's.
        free.
      - ``DescInOrder``, ``ring``
    * - ``GrantOutsideRing``
-     - No segment that the ring claims is granted.
+     - A segment that the ring claims is granted only while no descriptor is
+       in use and none is allocated in the same cycle.
      - ``GrantOutsideRing``, ``segs``
    * - ``RefWordRight``
      - A reference word holds the ring position and descriptor of its frame.
@@ -645,7 +646,9 @@ frame's.
      - A reference is written within ``RefBound`` cycles of its decision.
      - ``RefInBound``, ``grant``
    * - ``RingWriteInRing``, ``RingBankOnlyRing``
-     - Ring banks take exactly the words of multicast frames.
+     - Every word of a multicast frame lands in a ring bank, and a ring bank
+       is written for a ring frame only while a descriptor is in use, and
+       otherwise only while none is.
      - the same names, ``ring``
    * - ``ClearOfSetBit``, ``ClearInOrder``
      - An egress clears only a bit that is set, and its clears come in
@@ -666,6 +669,15 @@ frame's.
 The egress may read a ring frame's words again after a put-back before the
 frame starts, so the checker does not require each word to be read exactly
 once, as the proof does for its reader, which never puts a frame back.
+
+The checker was run in the ring tests ``ring_order``, ``ring_desc``,
+``ring_size``, ``ring_dest_drop``, ``ring_review5`` and
+``ring_broadcast_half`` of the small build on commit 1d2d68d, before lending,
+and every test passed with the checker silent. A first version fired
+``RingReadBeforeClear`` in each of the four tests it was run in, because it did not count the read of
+the last word, which reaches its bank in the cycle of the clear. The lending
+conditions of ``GrantOutsideRing`` and ``RingBankOnlyRing`` were added later
+and have not been simulated. No fault has been planted against this checker.
 
 Top-level checker
 -----------------
