@@ -523,8 +523,11 @@ lending), with ``dv/formal/run_faults.py`` by name. Lending then changed the
 free-segment search of ``mtm_pool``, so the rows ``seg_offered_held``,
 ``seg_highest_free`` and ``ring_seg_granted`` now name the new line. The first
 two change it as before, and ``ring_seg_granted`` now lets a claimed segment
-be granted while a descriptor is in use. The three rows were not run on the
-new line.
+be granted while a descriptor is in use. The three rows were run again on
+commit edf4ec9, with the lending RTL: ``seg_offered_held`` fails with
+``GrantFreeSegment`` in step 11, ``seg_highest_free`` with
+``GrantLowestSegment`` in step 6 and ``ring_seg_granted`` with
+``GrantOutsideRing`` in step 11.
 
 The fault ``fixed_without_room`` lets a frame into the fixed segment without
 room, which matters only when the fixed segment lacks room and the queue
@@ -605,8 +608,11 @@ a time beside the fault runs:
    * - ``value_bmc_ring1``
      - 12
      - passes, 88 s
+   * - ``grant_bmc_ring1``
+     - 24
+     - passes, 136 s
 
-The ring-off tasks and ``grant_bmc_ring1``, ``reach_ring1`` were not run again on the lending RTL.
+The ring-off tasks and ``reach_ring1`` were not run again on the lending RTL.
 
 Ring checker
 ------------
