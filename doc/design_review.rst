@@ -30,8 +30,8 @@ Findings on the first plan
      - high
      - The part of a frame that lands in the fixed segment is checked against
        the fixed segment's own free words.
-     - Top-level test ``pool_room``, and the formal ``words_bmc`` task with
-       detours.
+     - Top-level test ``pool_room``, and the formal ``segs_bmc_ring1`` task,
+       whose ``RoomBound`` catches this fault planted in a copy in step 12.
    * - 2
      - An input stages a 1522-byte frame for port 5 and then a 64-byte frame
        for port 6. The short frame is reserved at its last word while the
@@ -118,8 +118,8 @@ Findings on the first plan
      - The ring can be off, and the proofs run with the ring off and with a
        one-bank ring.
      - Cover ``ReleaseBesideWrite`` of the ``reach`` proof, ring off (see
-       Buffer core proofs, Depth). The one-bank ring is not built, so its
-       proofs are not run.
+       Buffer core proofs, Depth). Every proof also runs with a one-bank
+       ring, whose one detour segment cannot reach this case.
    * - 11
      - A detour in a single pool bank takes one write a cycle, so two
        back-to-back long frames in it overflow a 512-word staging RAM.
@@ -605,4 +605,8 @@ sees the 32 segments of a ring that is off.
        top-level test sweeps a broadcast request across the cycle of a
        claimed-segment grant and across the cycle in which the last descriptor
        is freed.
-     - Not fixed in this version.
+     - Formal ``lend_ring1`` reaches both pairs in step 12 with the one-bank
+       ring, and ``segs_bmc_ring1`` (15) and ``ring_bmc_ring1`` (16) hold
+       ``GrantOutsideRing`` and ``RingAllocNoLent`` on the lending RTL (see
+       Buffer core proofs, Lending of the ring segments). The pipeline model
+       and the directed test are not covered by the proofs.
