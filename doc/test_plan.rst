@@ -132,10 +132,11 @@ Top-level tests
      - Murphi counterexamples C3, C5, C6 and C7 on full segments (see below)
    * - ``pool_room.ring``, ``pool_idle.ring``, ``pool_c5.ring``,
        ``pool_c6.ring``
-     - the same tests with the ring at its reset size R = N and empty, so
-       that the ring lends its segments and detours have all 32 segments in
-       the large build and 16 in the small build. The other pool tests take
-       at most four segments and run with the ring off only.
+     - the same tests with the ring at its reset size R = N. The queues
+       that take segments have their egress disabled, so the ring lends them
+       nothing and detours have 24 segments in the large build and 12 in the
+       small build. The other pool tests take at most four segments and run
+       with the ring off only.
    * - ``hotspot4``, ``hotspot8``
      - the hot-spot workload of Switch Architecture with Banked Multi-port
        Memory, section 4.2, with bias 4 and 8, the same traffic with the pool
@@ -186,11 +187,13 @@ Top-level tests
        and a reference and a frame follow in the second segment. Order at the
        egress, POOL_STATUS after each step, no drop.
    * - ``ring_lend``
-     - the ring at N and empty lends its segments: with every other segment
-       held and a descriptor in use a crossing frame is dropped as pool_full,
-       with the ring empty it takes the lowest claimed segment, a multicast
-       frame then finds no ring room (ring_drop), and one is stored again
-       once the queue that held the segment has drained
+     - the ring at N lends its segments to enabled queues while it is empty:
+       with every other segment held and a descriptor in use a crossing frame
+       is dropped as pool_full, with the ring empty it takes the lowest
+       claimed segment (POOL_STATUS, RING_STATUS.LENT), a multicast frame
+       then finds no ring room (ring_drop) and stops the lending, so a second
+       queue is refused a claimed segment, and a multicast frame is stored
+       again once the first queue has drained
    * - ``ring_review5``
      - design review case 5: two broadcast sources and long unicast frames to
        one destination, no staging_full and every port reserving in each

@@ -728,6 +728,7 @@ package mtm_tb_pkg;
     bit [NumPorts-1:0] resolved = '0;
     int busy_index = -1;
     longint busy_end = -1;
+    bit [NumPorts-1:0] skipped = '0;
 
     function int dest_count();
       return $countones(dest);
@@ -999,8 +1000,9 @@ package mtm_tb_pkg;
     bit strict = 1;
     int segs_avail;
 
-    // Segments left to the queues while a descriptor is in use, each from its cycle on. While
-    // no descriptor is in use the ring lends its segments and every segment can be granted.
+    // Segments left to the queues while the ring lends none, each from its cycle on. The ring
+    // lends its segments while no descriptor is in use and lending is not stopped, and only to
+    // queues whose egress is enabled.
     longint ring_time[$];
     int ring_avail[$];
 
@@ -1009,6 +1011,13 @@ package mtm_tb_pkg;
     longint mc_from[$];
     longint mc_to[$];
     bit ring_held;
+    int grants_possible;
+
+    // cycles in which lending may be stopped by a refused multicast frame, and a test's word that
+    // it surely is
+    longint stop_from[$];
+    longint stop_to[$];
+    bit lend_stopped;
     int status_low;
     int status_high;
     int decided;
@@ -1037,6 +1046,10 @@ package mtm_tb_pkg;
       mc_from.delete();
       mc_to.delete();
       ring_held = 0;
+      grants_possible = 0;
+      stop_from.delete();
+      stop_to.delete();
+      lend_stopped = 0;
       ring_size(-1000000, RingSizeFull);
       cfg_time.delete();
       cfg_enable.delete();
@@ -1095,37 +1108,72 @@ package mtm_tb_pkg;
       return 0;
     endfunction
 
+    function void stop_open(longint t);
+      if (stop_to.size() > 0 && stop_to[stop_to.size()-1] < 0) return;
+      stop_from.push_back(t);
+      stop_to.push_back(-1);
+    endfunction
+
+    // a stored multicast frame decided after the refusal has allocated a descriptor
+    function void stop_close(longint after, longint t);
+      int last = stop_to.size() - 1;
+      if (last >= 0 && stop_to[last] < 0 && stop_from[last] < after) stop_to[last] = t;
+    endfunction
+
+    function bit stop_possible(longint first, longint last);
+      foreach (stop_from[i])
+      if (stop_from[i] <= last && (stop_to[i] < 0 || stop_to[i] + ReleaseSlack >= first)) return 1;
+      return 0;
+    endfunction
+
+    // Lent segments that may be held. While lending is blocked they are not free, but they are
+    // held, so the free count of the unclaimed segments is that much higher.
+    function int lent_max(longint t);
+      int high = 0;
+      foreach (queues[q]) high += queues[q].held_max(t);
+      return (high > segs_avail) ? high - segs_avail : 0;
+    endfunction
+
     // A size change seen at its response applies from that cycle, two cycles of margin either way.
-    function void avail_range(longint first, longint last, output int low, output int high);
+    // A queue below 0 stands for any enabled queue.
+    function void avail_range(longint first, longint last, int queue, output int low,
+                              output int high);
       longint from;
       longint to;
-      bit busy;
-      busy = ring_busy(first, last);
+      bit blocked_low;
+      bit blocked_high;
+      bit disabled;
+      disabled = queue >= 0 && !egress_en[queue];
+      blocked_low = disabled || ring_busy(first, last) || stop_possible(first, last);
+      blocked_high = disabled || ring_held || lend_stopped;
       low  = PoolSegs;
       high = 0;
       foreach (ring_time[i]) begin
         from = ring_time[i] - 2;
         to   = (i + 1 < ring_time.size()) ? ring_time[i+1] + 2 : last;
         if (from > last || to < first) continue;
-        if (busy && ring_avail[i] < low) low = ring_avail[i];
-        if ((ring_held ? ring_avail[i] : PoolSegs) > high) high = ring_held ? ring_avail[i] : PoolSegs;
+        if (blocked_low && ring_avail[i] < low) low = ring_avail[i];
+        if (blocked_high) begin
+          if (ring_avail[i] + lent_max(first) > high) high = ring_avail[i] + lent_max(first);
+        end else begin
+          high = PoolSegs;
+        end
       end
+      if (high > PoolSegs) high = PoolSegs;
       if (high < low) begin
-        low  = avail_now();
-        high = low;
+        low  = segs_avail;
+        high = PoolSegs;
       end
     endfunction
 
-    // segments a detour can take now
-    function int avail_now();
-      return (ring_held || ring_busy(now, now)) ? segs_avail : PoolSegs;
-    endfunction
-
-    // a queue may hold a segment that the ring claims, so a multicast frame may find no room
+    // A queue may hold a segment that the ring claims, so a multicast frame may find no room.
+    // Only unicast frames take segments, so no more can be held than such frames could take.
     function bit lend_possible(longint t);
       int high = 0;
+      int grants = grants_possible;
+      foreach (staged[i]) if (staged[i].ready <= t) grants++;
       foreach (queues[q]) high += queues[q].held_max(t);
-      return high > segs_avail;
+      return high > segs_avail && grants > segs_avail;
     endfunction
 
     // A reference takes one word of its queue outside the placement model, so the queue is
@@ -1243,6 +1291,7 @@ package mtm_tb_pkg;
         q.forget();
         if (f.end_cycle < 0) q.unresolved.push_back(f);
         f.outcomes = PlaceMask | DropMask;
+        grants_possible++;
         undecided++;
         return;
       end
@@ -1270,7 +1319,7 @@ package mtm_tb_pkg;
           (recent[i].outcomes & ((1 << PlaceDetour) | (1 << PlaceContinue))) != 0)
         granted++;
 
-      avail_range(f.ready, f.deadline, avail_low, avail_high);
+      avail_range(f.ready, f.deadline, f.queue, avail_low, avail_high);
       foreach (q.frames[i])
       if (q.frames[i].vpos >= r_low && q.frames[i].vpos <= r_high) boundary.push_back(q.frames[i].vpos);
       if (r_high >= q.rsv) boundary.push_back(q.rsv);
@@ -1301,6 +1350,7 @@ package mtm_tb_pkg;
         end
       end
       f.outcomes = outcomes;
+      if ((outcomes & ((1 << PlaceDetour) | (1 << PlaceContinue))) != 0) grants_possible++;
       f.e.drop_causes = (outcomes & DropMask) >> DropPoolFull;
 
       if ((outcomes & DropMask) == 0) begin
@@ -1376,7 +1426,7 @@ package mtm_tb_pkg;
       int high = 0;
       int avail_low;
       int avail_high;
-      avail_range(t - 4, t, avail_low, avail_high);
+      avail_range(t - 4, t, -1, avail_low, avail_high);
       foreach (queues[q]) begin
         low += queues[q].held_min(presenting[q], egress_en[q]);
         high += queues[q].held_max(t - 2 - IdleSlack);
@@ -1524,7 +1574,10 @@ package mtm_tb_pkg;
       mc_by_id[id] = f;
       mc_all.push_back(f);
       lend = ring_size != RingSizeOff && pool.lend_possible(e.last_cycle);
-      if (lend) ring_lend[e.src]++;
+      if (lend) begin
+        ring_lend[e.src]++;
+        pool.stop_open(e.last_cycle);
+      end
       stored = 0;
       for (int d = 0; d < NumPorts; d++) begin
         if (!dest[d]) continue;
@@ -1562,6 +1615,7 @@ package mtm_tb_pkg;
           pool.reference(d);
         end
         if (c.directive != MustSkip) stored = 1;
+        else f.skipped[d] = 1'b1;
       end
       // a frame that no destination can take never holds a descriptor
       if (stored) f.busy_index = pool.mc_open(e.last_cycle);
@@ -1767,7 +1821,7 @@ package mtm_tb_pkg;
       longint seen = (end_cycle >= 0) ? end_cycle : pool.now;
       e.mc.resolved[e.dst] = 1;
       if (seen > e.mc.busy_end) e.mc.busy_end = seen;
-      if (e.mc.resolved == e.mc.dest) pool.mc_close(e.mc.busy_index, e.mc.busy_end);
+      if ((e.mc.resolved | e.mc.skipped) == e.mc.dest) pool.mc_close(e.mc.busy_index, e.mc.busy_end);
       if (e.delivered) e.mc.sent[e.dst] = 1;
       if (e.reference) pool.reference_done(e.dst, end_cycle);
       e.reference = 0;
@@ -1882,6 +1936,7 @@ package mtm_tb_pkg;
       if (e.cls && e.ingress_error) errored_sched_out[e.dst]++;
       e.data.delete();
       if (e.mc != null) begin
+        pool.stop_close(e.mc.last_cycle, frame.end_cycle);
         mc_pos[copy_key(e.id, e.dst)] = mc_order[e.dst].size();
         mc_order[e.dst].push_back(e.mc);
         copy_resolved(e, frame.end_cycle);

@@ -93,9 +93,9 @@
     while (env.now < cycle) @(posedge clk);
   endtask
 
-  // segments that detours can take, every one while the ring is empty
+  // segments that detours of a queue with its egress disabled can take
   function automatic int pool_segs_free();
-    return env.model.pool.avail_now();
+    return env.model.pool.segs_avail;
   endfunction
 
   // windows of the model past, so that the next frames are decided alone

@@ -925,22 +925,38 @@
     end
   endtask
 
-  // The ring at N lends its segments while it is empty. The queues take every segment it does not
-  // claim, and a multicast frame held at a stalled destination keeps a descriptor in use, so a
+  // RING_STATUS with LENT, read past the register model
+  task automatic expect_ring_lent(int size, bit change, bit empty, bit lent);
+    mtm_apb_txn txn = new();
+    word_t value = {27'h0, lent, empty, change, 2'(size)};
+    txn.write = 0;
+    txn.addr = RegRingStatus;
+    txn.strb = '0;
+    txn.check = 0;
+    env.apb.queue.push_back(txn);
+    while (!txn.done) @(posedge clk);
+    if (txn.slverr || txn.rdata != value)
+      mtm_log::error($sformatf("RING_STATUS reads %08x, expected %08x (SIZE %0d CHANGE %0d EMPTY %0d LENT %0d)",
+                               txn.rdata, value, size, change, empty, lent));
+  endtask
+
+  // The ring at N lends its segments to enabled queues while it is empty. The queues take every
+  // segment it does not claim with their egress disabled, then two of them are enabled with their
+  // MACs stalled. A multicast frame held at a stalled destination keeps a descriptor in use, so a
   // frame that needs a new segment is dropped as pool_full. Once the ring is empty the same
-  // request takes the lowest claimed segment, a multicast frame then finds no ring room, and after
-  // the queue that holds the segment has drained a multicast frame is stored again.
+  // request takes the lowest claimed segment, a multicast frame finds no ring room and stops the
+  // lending, so the second queue is refused a claimed segment. After the first queue has drained,
+  // a multicast frame is stored again.
   task automatic test_ring_lend();
     int unclaimed;
     int holder;
-    int feeder;
+    int other;
     int src;
     int total;
     portmap_t dest;
     mtm_frame held[$];
     mtm_frame mine[$];
     mtm_frame frame;
-    mtm_frame first;
 
     unclaimed = PoolSegs - NumPorts / FixedBanks;
     src = 0;
@@ -950,64 +966,81 @@
     fill_pool('0, unclaimed, held);
     expect_pool_status(unclaimed);
     holder = fill_holders[0];
-    feeder = (holder + 1) % NumPorts;
-    if (dest[feeder] || dest[holder] || fill_holders[fill_holders.size()-1] >= NumPorts - 2)
+    other = fill_holders[1];
+    if (fill_holders[fill_holders.size()-1] >= NumPorts - 2)
       $fatal(1, "ring_lend: the multicast destinations hold segments");
     total = held.size();
+    stall_egress(port_bit(holder) | port_bit(other) | port_bit(NumPorts - 2));
+    egress_enable(dest | port_bit(holder) | port_bit(other));
+    wait_cycles(200);
 
     // a descriptor in use, and a crossing frame that finds only claimed segments free
-    egress_enable(dest);
-    stall_egress(port_bit(NumPorts - 2));
-    first = send(src, dest, 1'b0, 0, MaxFrameBytes);
-    mc_must_deliver(first);
+    mc_must_deliver(send(src, dest, 1'b0, 0, MaxFrameBytes));
     total++;
     wait_decided_total(total);
     env.model.pool.ring_held = 1;
     for (int k = 0; k < 2; k++) begin
-      frame = send_words(feeder, holder, 382);
+      frame = send_words(holder + 1, holder, 382);
       expect_outcome(frame, PlaceSegment);
       mine.push_back(frame);
     end
-    frame = send(feeder, port_bit(holder), 1'b0, 0, MaxFrameBytes);
+    frame = send(holder + 1, port_bit(holder), 1'b0, 0, MaxFrameBytes);
     env.model.directive[frame.id] = MustSkip;
     expect_outcome(frame, DropPoolFull);
     total += 2;
     expect_pool_status(unclaimed);
-    expect_counter(1'b0, feeder, CntPoolFull, 1);
+    expect_counter(1'b0, holder + 1, CntPoolFull, 1);
 
     // the ring empties and lends the lowest claimed segment
-    stall_egress('0);
+    stall_egress(port_bit(holder) | port_bit(other));
     env.model.pool.ring_held = 0;
     wait_ring_empty();
     wait_cycles(100);
-    frame = send_words(feeder, holder, 382);
+    frame = send_words(holder + 1, holder, 382);
     expect_outcome(frame, PlaceContinue);
     mine.push_back(frame);
     total++;
     expect_pool_status(unclaimed + 1);
+    expect_ring_lent(RingSizeFull, 1'b1, 1'b1, 1'b1);
 
-    // no ring room while the segment is lent
+    // no ring room while the segment is lent, and the refusal stops the lending
     frame = send(src, dest, 1'b0, 0, 200);
     mc_expect(frame, '0, dest);
     total++;
     wait_decided_total(total);
     expect_counter(1'b0, src, CntRingDrop, 1);
+    env.model.pool.lend_stopped = 1;
+    for (int k = 0; k < 2; k++) begin
+      frame = send_words(other + 1, other, 382);
+      expect_outcome(frame, PlaceSegment);
+      mine.push_back(frame);
+    end
+    frame = send(other + 1, port_bit(other), 1'b0, 0, MaxFrameBytes);
+    env.model.directive[frame.id] = MustSkip;
+    expect_outcome(frame, DropPoolFull);
+    total += 2;
+    expect_counter(1'b0, other + 1, CntPoolFull, 1);
+    expect_pool_status(unclaimed + 1);
 
-    // the holder drains and gives back its three segments
-    egress_enable(dest | port_bit(holder));
+    // the first queue drains and gives back its three segments
+    stall_egress(port_bit(other));
     foreach (held[i]) if (port_index(held[i].dest) == holder) wait_sent(held[i]);
-    foreach (mine[i]) wait_sent(mine[i]);
+    foreach (mine[i]) if (port_index(mine[i].dest) == holder) wait_sent(mine[i]);
     wait_cycles(500);
     expect_pool_status(unclaimed - 2);
+    expect_ring_lent(RingSizeFull, 1'b1, 1'b1, 1'b0);
     mc_must_deliver(send(src, dest, 1'b0, 0, 300));
     total++;
     wait_decided_total(total);
+    env.model.pool.lend_stopped = 0;
 
+    stall_egress('0);
     pool_finish();
     wait_ring_empty();
     expect_counter(1'b0, src, CntRingDrop, 1);
     expect_counter(1'b0, src, CntFrameIn, 2);
-    expect_counter(1'b0, feeder, CntPoolFull, 1);
+    expect_counter(1'b0, holder + 1, CntPoolFull, 1);
+    expect_counter(1'b0, other + 1, CntPoolFull, 1);
     expect_counter(1'b1, NumPorts - 2, CntFrameOut, 2);
   endtask
 
