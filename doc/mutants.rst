@@ -167,7 +167,10 @@ Results
 -------
 
 The table below is from one run of ``make mutants`` on 2 cores of a shared
-machine, and the figures after it are from the same run.
+machine, and the figures after it are from the same run. The Line column
+gives the line of the draw. On this version of the RTL every row found its
+old text, most of them further down their file (m27, for example, on line
+354 of ``mtm_reserve.sv``), and none left the table.
 
 .. list-table::
    :header-rows: 1

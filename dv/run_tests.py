@@ -12,9 +12,11 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+# Gate optimization is left out: it takes three quarters of the verilation of a top build, and
+# the models run as fast without it.
 VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-             "--x-initial", "unique", "--x-assign", "unique", "-O2", "--output-split", "20000",
-             "-Irtl"]
+             "--x-initial", "unique", "--x-assign", "unique", "-O2", "-fno-gate",
+             "--output-split", "20000", "-Irtl"]
 CXX_OPT = "-O1"
 # test sequences are inlined into initial processes of many thousand lines, which gcc takes
 # many minutes to optimize and which cost little at run time. Without exceptions gcc skips the
