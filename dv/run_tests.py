@@ -12,8 +12,8 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-# Gate optimization is left out: it takes three quarters of the verilation of a top build, and
-# the models run as fast without it.
+# Gate optimization is left out. It takes three quarters of the verilation of a top build, which
+# starts the longest chain, and the models run only about 6% slower without it.
 VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
              "--x-initial", "unique", "--x-assign", "unique", "-O2", "-fno-gate",
              "--output-split", "20000", "-Irtl"]
