@@ -167,7 +167,9 @@ Results
 -------
 
 The table below is from one run of ``make mutants`` on 2 cores of a shared
-machine, and the figures after it are from the same run. The Line column
+machine, and the figures after it are from the same run. That run built and
+ran its own unfaulted copy of each testbench, as ``make mutants`` did before
+the mutants moved onto the unit builds of the test runner. The Line column
 gives the line of the draw. On this version of the RTL every row found its
 old text, most of them further down their file (m27, for example, on line
 354 of ``mtm_reserve.sv``), and none left the table.
@@ -405,12 +407,12 @@ old text, most of them further down their file (m27, for example, on line
    * - kills by a testbench check, an RTL assertion, a cycle watchdog
      - 21, 6, 2
      - ``make mutants``
-   * - wall time on 2 cores
-     - 33 min 45 s, of which about 19 min build and run the seven
+   * - wall time on 2 cores of a machine loaded about 2.5 times over
+     - 49 min 19 s, of which about 24 min build and run the seven
        testbenches without a mutant
      - ``make mutants``
    * - CPU time (user and system, all processes)
-     - 1,744 s
+     - 2,622 s
      - ``make mutants``
 
 Waivers
