@@ -18,7 +18,8 @@ synth:
 	$(SYN_ENV) yosys -q -l $(SYN_DIR)/read/synth.log -c syn/synth_read.tcl -- \
 	  $(SYN_DIR)/read $(RTL_LARGE) && \
 	$(SYN_ENV) python3 syn/synth_units.py --rtlil $(SYN_DIR)/read/read.il --script syn/synth.tcl \
-	  --jobs $(SYN_JOBS) --out $(SYN_DIR)/units --cache $(SYN_CACHE) && \
+	  --jobs $(SYN_JOBS) --out $(SYN_DIR)/units --cache $(SYN_CACHE) \
+	  --sources $(RTL_LARGE) && \
 	$(SYN_ENV) yosys -q -l $(SYN_DIR)/mtm_top/synth.log -c syn/synth_join.tcl -- $(SYN_DIR)/mtm_top \
 	  $(SYN_DIR)/units/units.txt $(SYN_DIR)/units/netlists.txt && \
 	echo "synth $$(( $$(date +%s) - start ))" > $(SYN_DIR)/mtm_top/runtime.txt

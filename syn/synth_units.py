@@ -55,6 +55,33 @@ def unit_key(modules, module, top, salt):
     return hashlib.sha256((salt + text).encode()).hexdigest()
 
 
+SOURCE_ATTRIBUTE = re.compile(r'attribute \\src "([^":]+)')
+
+
+# The cache key of a unit instance covers every source file its modules come from, the
+# packages, include files and top of the file list (which set its parameters), its instance
+# path and the salt. Yosys numbers its names across the whole design, so the RTLIL of an
+# unchanged unit can differ between two runs and does not serve as the key.
+def source_key(modules, module, top, salt, shared):
+    files = set(shared)
+    for name in subtree(modules, module):
+        files.update(SOURCE_ATTRIBUTE.findall(modules[name]["body"]))
+    digest = hashlib.sha256((salt + unit_path(module, top)).encode())
+    for path in sorted(files):
+        digest.update(f"\n{path}\n".encode())
+        digest.update(Path(path).read_bytes())
+    return digest.hexdigest()
+
+
+def shared_sources(file_list, top):
+    paths = [line.strip() for line in Path(file_list).read_text().splitlines()
+             if line.strip() and not line.startswith(("+", "-", "#", "//"))]
+    shared = [path for path in paths
+              if path.endswith("_pkg.sv") or Path(path).stem == top]
+    shared += [str(path) for path in sorted(Path(paths[0]).parent.glob("*.svh"))]
+    return shared
+
+
 def unit_dir(instance):
     return re.sub(r"[^A-Za-z0-9_]+", "_", instance).strip("_")
 
@@ -100,6 +127,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--cache", type=Path)
+    parser.add_argument("--sources", help="file list of the build, for the cache key")
     args = parser.parse_args()
 
     modules = read_modules(args.rtlil)
@@ -117,6 +145,10 @@ def main():
     groups = {}
     for unit in units:
         groups.setdefault(unit_key(modules, unit, args.top, key_salt), []).append(unit)
+    if args.cache and not args.sources:
+        print("units: --cache needs --sources", file=sys.stderr)
+        return 1
+    shared = shared_sources(args.sources, args.top) if args.cache else []
     size = {key: sum(len(modules[name]["body"]) for name in subtree(modules, members[0]))
             for key, members in groups.items()}
     order = sorted(groups, key=lambda key: size[key], reverse=True)
@@ -124,7 +156,9 @@ def main():
     def map_group(key):
         first = groups[key][0]
         out_dir = args.out / unit_dir(unit_path(first, args.top))
-        cached = args.cache / key if args.cache else None
+        cached = None
+        if args.cache:
+            cached = args.cache / source_key(modules, first, args.top, key_salt, shared)
         if cached and (cached / "netlist.v").is_file():
             out_dir.mkdir(parents=True, exist_ok=True)
             rename_netlist(cached / "netlist.v", (cached / "path.txt").read_text().strip(),
