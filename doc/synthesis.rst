@@ -48,11 +48,13 @@ module names and Yosys's numbered names are renumbered are mapped once,
 and the netlist is copied with the names changed (the 16 ingress
 instances). The copy has the same logic, though a separate mapping of each
 instance can differ from it in a few cells because ABC sees the cells in
-another order. A unit netlist is also kept in ``$(BUILD_DIR)/syn_cache``
-under the same key, which includes the unit script, ``syn/map.tcl``, the
-Yosys version, the Liberty files and the clock. A later run takes an unchanged unit from
-there, so only changed units are mapped again. Remove the folder for a run
-from scratch.
+another order. A unit netlist is also kept in ``$(BUILD_DIR)/syn_cache``.
+Its key covers the source files of the unit's modules, the packages, the
+include files and ``mtm_top.sv`` (which sets the parameters), the instance
+path, the unit script, ``syn/map.tcl``, the Yosys version, the Liberty
+files and the clock. A later run takes an unchanged unit from there, so
+only changed units are mapped again. Remove the folder for a run from
+scratch.
 
 ABC runs this script on every module, with the target delay of one clock
 period, a ``sg13g2_buf_4`` driving every module input and 6 fF on every
