@@ -60,8 +60,8 @@ SOURCE_ATTRIBUTE = re.compile(r'attribute \\src "([^":]+)')
 
 # The cache key of a unit instance covers every source file its modules come from, the
 # packages, include files and top of the file list (which set its parameters), its instance
-# path and the salt. Yosys numbers its names across the whole design, so the RTLIL of an
-# unchanged unit can differ between two runs and does not serve as the key.
+# path and the salt. A unit whose sources changed can still elaborate to the same logic, so
+# the key of its RTLIL (unit_key) is looked up second.
 def source_key(modules, module, top, salt, shared):
     files = set(shared)
     for name in subtree(modules, module):
@@ -156,9 +156,12 @@ def main():
     def map_group(key):
         first = groups[key][0]
         out_dir = args.out / unit_dir(unit_path(first, args.top))
+        # by the sources, else by the elaborated logic
         cached = None
         if args.cache:
-            cached = args.cache / source_key(modules, first, args.top, key_salt, shared)
+            keys = [source_key(modules, first, args.top, key_salt, shared), f"rtlil-{key}"]
+            found = [args.cache / name for name in keys if (args.cache / name / "netlist.v").is_file()]
+            cached = found[0] if found else args.cache / keys[0]
         if cached and (cached / "netlist.v").is_file():
             out_dir.mkdir(parents=True, exist_ok=True)
             rename_netlist(cached / "netlist.v", (cached / "path.txt").read_text().strip(),
@@ -168,10 +171,12 @@ def main():
         elif not run_unit(args, first, out_dir):
             return False
         elif cached:
-            cached.mkdir(parents=True, exist_ok=True)
-            shutil.copy(out_dir / "netlist.v", cached / "netlist.v.part")
-            (cached / "path.txt").write_text(unit_path(first, args.top) + "\n")
-            (cached / "netlist.v.part").rename(cached / "netlist.v")
+            for name in keys:
+                entry = args.cache / name
+                entry.mkdir(parents=True, exist_ok=True)
+                shutil.copy(out_dir / "netlist.v", entry / "netlist.v.part")
+                (entry / "path.txt").write_text(unit_path(first, args.top) + "\n")
+                (entry / "netlist.v.part").rename(entry / "netlist.v")
         for other in groups[key][1:]:
             other_dir = args.out / unit_dir(unit_path(other, args.top))
             other_dir.mkdir(parents=True, exist_ok=True)
