@@ -283,8 +283,8 @@ segments of F banks, numbered from 0, and segment s holds banks
 ``N * 2 * F + s * F`` to ``N * 2 * F + s * F + F - 1``. A pool segment has the
 shape of a fixed segment: its word k lies in bank ``N * 2 * F + s * F + k mod F``
 at row ``k div F``. The large build has 32 pool segments, the small build 16
-and the formal build 2. The segments that the multicast ring claims are never
-granted (see Multicast ring).
+and the formal build 2. The segments that the multicast ring claims are
+granted only while the ring holds no frame (see Multicast ring).
 
 Only best-effort queues use the pool. A best-effort queue holds its fixed
 segment and any number of pool segments. Each pool segment is held by at most
@@ -486,8 +486,24 @@ the formal build).
 Ring bank j (j from 0 to R - 1) is bank ``NumBanks - R + j``. The ring
 therefore claims the R/F pool segments with the highest numbers, segments
 ``NumPoolSegs - R/F`` to ``NumPoolSegs - 1`` (24 to 31 in the large build with
-R = N). A claimed segment is never granted to a queue, so detours use only the
-remaining segments, and it returns to the pool only when R changes.
+R = N). While no descriptor is in use, the ring lends its claimed segments to
+the pool. A decision may then grant a claimed segment like any other free
+segment, but only to a queue whose bit in ``EGRESS_EN`` is set in the cycle of
+the decision. Because the free segment with the lowest number is granted
+first, a claimed segment is granted only when every other segment is held.
+While a descriptor is in use, while lending is stopped (below) and for a queue
+whose egress is disabled, a free claimed segment is not free in the rules of
+Placement, so a frame that needs it is dropped as pool_full. A lent segment is
+released by the rules of Release of pool segments, and the ring takes no frame
+while a queue holds it (see Descriptors).
+
+A multicast frame that finds no room in the ring while a queue holds a lent
+segment stops the lending. From the cycle after its decision no claimed
+segment is granted until the ring next allocates a descriptor. Multicast
+frames are therefore refused only until the segments lent before the first
+refusal have been released. A queue that holds a lent segment and then stops
+draining (its egress disabled, its MAC stalled or its best-effort gate closed)
+keeps the ring refusing frames until it has read past the segment.
 
 The ring counts words in a ring vpos modulo 2 x N x 512: 2\ :sup:`14` in the
 large build, 2\ :sup:`13` in the small build and 2\ :sup:`5` in the formal
@@ -527,8 +543,10 @@ cycle, and a frame is never freed before an older one, so a destination that
 does not drain holds back the release of every newer ring frame.
 
 A multicast frame of W words has room in the ring when R is not 0, fewer
-descriptors than the table holds are in use, and W is at most RingWords minus
-the ring occupancy.
+descriptors than the table holds are in use, no queue holds a segment that the
+ring claims, and W is at most RingWords minus the ring occupancy. A segment
+counts as held in the cycles from the one after its grant up to and including
+the cycle of its release.
 
 Reference word
 """"""""""""""
@@ -654,7 +672,8 @@ when the frontier stands at the segment end, and the egress then waits until
 it is set. A best-effort frame that is put back for a scheduled frame, or
 dropped as too long, may span two segments. The egress then resumes at the
 frame's header or at its end, in whichever segment holds that word. Scheduled
-queues never leave their fixed segment.
+queues never leave their fixed segment. A lent ring segment is read like any
+other pool segment, because the ring read rotation applies to ring frames only.
 
 The egress reports the release of each best-effort queue to the reserve and
 the pool. These outputs are registered and change in the same cycle as the
@@ -1235,7 +1254,8 @@ The counters are per ingress port unless marked egress.
      - frame dropped
      - be_full
    * - multicast frame while the ring is off, or without a free descriptor or
-       room in the ring
+       room in the ring, which includes every cycle in which a queue holds a
+       lent ring segment
      - frame dropped
      - ring_drop
    * - destination of a multicast frame that is disabled in ``EGRESS_EN``, at
@@ -1334,8 +1354,8 @@ of read-only registers complete normally.
      - POOL_STATUS
      - RO
      - 0
-     - [5:0] IN_USE, pool segments held by all queues, the ring's segments not
-       counted
+     - [5:0] IN_USE, pool segments held by all queues, lent ring segments
+       included
    * - 0x0018
      - POOL_WATERMARK
      - RW
@@ -1350,7 +1370,7 @@ of read-only registers complete normally.
      - RING_STATUS
      - RO
      - 0x0000_000E
-     - [1:0] SIZE in force, [2] CHANGE, [3] EMPTY
+     - [1:0] SIZE in force, [2] CHANGE, [3] EMPTY, [4] LENT
    * - 0x0024
      - RING_WATERMARK
      - RW
@@ -1385,6 +1405,15 @@ of read-only registers complete normally.
 A STREAM write with the enable bit set and a maximum length outside 64 to 1522
 returns PSLVERR. A disabled stream may hold any length.
 
+A write to ``INGRESS_EN``, ``EGRESS_EN`` or a STREAM entry whose access phase
+is in cycle W is in force from cycle W + 1. An ingress applies the
+``INGRESS_EN`` and STREAM values of the cycle of a frame's first beat. An
+egress decides a frame start in the cycle before it presents the frame's first
+beat, with the ``EGRESS_EN`` value of that cycle, for both classes. After a
+write that clears bit p in cycle W, egress p can still present a first beat in
+cycle W + 1 and presents none from cycle W + 2 on. A frame that has started
+completes.
+
 A ``POOL_CFG`` write with any of bits [15:10] set, which would be a threshold
 above 1023, returns PSLVERR and changes nothing. A threshold of 0 is accepted
 and puts every best-effort queue that holds at least one word above its
@@ -1403,8 +1432,10 @@ cycle y + 1.
 
 A write of the SIZE in force is accepted and changes nothing. Any other SIZE is
 taken only when, in cycle y, no descriptor is in use and every segment that the
-new size claims is in the ring or held by no queue. A segment released in cycle
-y still counts as held. Otherwise the write returns PSLVERR and changes
+new size claims is in the ring or held by no queue. A lent segment that the
+new size still claims does not refuse the write, because the ring takes no
+frame until it is released. A segment released in cycle y still counts as
+held. Otherwise the write returns PSLVERR and changes
 nothing. A new size is in force from cycle y + 1, for decisions and for ring
 reads, and the segments it gives back to the pool are free for decisions from
 that cycle.
@@ -1412,7 +1443,8 @@ that cycle.
 ``RING_STATUS.CHANGE`` is 1 when no descriptor is in use and every segment
 that a ring of N banks claims is in the ring or held by no queue, so a write
 of any SIZE would be taken if traffic changed nothing before it is decided.
-``RING_STATUS.EMPTY`` is 1 when no descriptor is in use. A ``RING_STATUS``
+``RING_STATUS.EMPTY`` is 1 when no descriptor is in use. ``RING_STATUS.LENT``
+is 1 when a queue holds a segment that the ring in force claims. A ``RING_STATUS``
 read returns the value of the cycle before its setup phase. Because a
 descriptor stays in use until every destination has read its frame, a size
 change needs every multicast frame to have left every egress.
@@ -1469,8 +1501,44 @@ change needs every multicast frame to have left every egress.
 frame_in counts frames accepted by a reservation and frame_out counts frames
 sent with ``tlast``. mc_drop counts the multicast frames that dropped the port
 as a destination. Counters are 32 bits wide and saturate. Any write to a
-counter clears it. When a clear and an increment meet in one cycle the counter
-becomes 0 and that event is not counted.
+counter clears it.
+
+Every counted event has a count cycle c, the cycle in which it increments its
+counter. A counter read whose setup phase is in cycle c + 1 or later includes
+the event, and an earlier read does not. A counter write whose access phase is
+in cycle W sets the counter to 0 at the end of cycle W. An event whose count
+cycle is W is therefore lost, and an event whose count cycle is W + 1 or later
+is counted after the clear. An ingress counter takes one event per cycle, so a
+second event for the same counter in one cycle has the next cycle as its count
+cycle, and so on. The count cycle of a lone event is given in the table below,
+where t is the cycle of the named beat on the port's stream. The other events
+(frame_in, be_full, pool_full, ring_drop, sched_full at reservation, the
+truncated, runt, bad_tkeep and fcs_error counts of scheduled frames, too_long,
+ct_skipped and mc_drop) are counted in the cycle after the reservation
+pipeline or the egress decides them, which is not tied to a port event.
+
+.. list-table:: Count cycles
+   :header-rows: 1
+
+   * - Counter
+     - Event
+     - Count cycle
+   * - reset_discard
+     - ingress beat with ``tlast`` in cycle t
+     - t + 1
+   * - bad_dest, bad_stream
+     - first ingress beat in cycle t
+     - t + 1
+   * - sched_full
+     - first ingress beat in cycle t of a scheduled frame that finds its
+       port's previous frame waiting
+     - t + 1
+   * - staging_full, oversize, runt, bad_tkeep, fcs_error
+     - ingress beat with ``tlast`` in cycle t of a best-effort frame
+     - t + 2
+   * - frame_out, ct_errored
+     - egress beat with ``tlast`` first presented in cycle t
+     - t
 
 Watermarks
 ^^^^^^^^^^
@@ -1516,8 +1584,11 @@ Same-cycle outcomes
    * - watermark write and a watermark update
      - the write wins, and the watermark restarts from the value of the cycle
        before the write completes
-   * - STREAM, ``INGRESS_EN`` or ``EGRESS_EN`` write and a first beat
+   * - STREAM or ``INGRESS_EN`` write and a first ingress beat
      - the first beat uses the value before the write
+   * - ``EGRESS_EN`` write and a frame start decided in the cycle of its
+       access phase
+     - the start uses the value before the write
    * - best-effort and scheduled acceptance on one port
      - both are counted in frame_in
    * - errored scheduled frame that also underruns
@@ -1536,6 +1607,12 @@ Same-cycle outcomes
    * - descriptor bit clear and allocation of the same index
      - cannot meet, because an index is allocated only after the ring has
        freed it
+   * - unicast decision in the cycle in which the ring frees its last
+       descriptor
+     - the decision uses the descriptors in use before the release, so it
+       grants no claimed segment
+   * - multicast decision in the cycle in which a lent segment is released
+     - the segment counts as held, so the frame finds no room in the ring
    * - ring release and a multicast decision in one cycle
      - the decision uses the release position and descriptors in use before
        the release
