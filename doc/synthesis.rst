@@ -52,9 +52,11 @@ another order. A unit netlist is also kept in ``$(BUILD_DIR)/syn_cache``.
 Its key covers the source files of the unit's modules, the packages, the
 include files and ``mtm_top.sv`` (which sets the parameters), the instance
 path, the unit script, ``syn/map.tcl``, the Yosys version, the Liberty
-files and the clock. A later run takes an unchanged unit from there, so
-only changed units are mapped again. Remove the folder for a run from
-scratch.
+files and the clock. Every netlist is also kept under the key of its RTLIL
+as above, which is looked up when the sources of a unit changed but its
+elaborated logic did not (a package change that the unit does not use). A
+later run takes an unchanged unit from there, so only changed units are
+mapped again. Remove the folder for a run from scratch.
 
 ABC runs this script on every module, with the target delay of one clock
 period, a ``sg13g2_buf_4`` driving every module input and 6 fF on every
