@@ -120,11 +120,10 @@ There is no multicycle path, and no other exception.
 Results
 -------
 
-The figures below are from ``make synth`` on the version with the
-multicast ring. Cells are standard cells without the macros, and the area
-includes the macros. The timing is before placement, with an ideal clock
-and no wire load, so it leaves out wires, clock skew and the buffering
-that placement adds.
+The figures below are from ``make synth`` on the version with the multicast ring and the lending of ring segments to the pool. Cells are standard
+cells without the macros, and the area includes the macros. The timing is
+before placement, with an ideal clock and no wire load, so it leaves out
+wires, clock skew and the buffering that placement adds.
 
 .. list-table:: Cells and area by unit (``make synth``)
    :header-rows: 1
@@ -146,9 +145,9 @@ that placement adds.
      - 2,669,073
    * - ``mtm_gate``
      - 16
-     - 341,751
+     - 340,864
      - 48
-     - 7,470,152
+     - 7,473,986
    * - ``mtm_gate_timebase``
      - 1
      - 5,499
@@ -156,14 +155,14 @@ that placement adds.
      - 132,961
    * - ``mtm_ingress``
      - 16
-     - 60,073
+     - 60,128
      - 48
-     - 8,583,673
+     - 8,584,895
    * - ``mtm_pool``
      - 1
-     - 52,676
+     - 52,693
      - 1
-     - 989,983
+     - 988,968
    * - ``mtm_regs``
      - 1
      - 74,869
@@ -171,9 +170,9 @@ that placement adds.
      - 1,238,052
    * - ``mtm_reserve``
      - 1
-     - 143,761
+     - 145,094
      - 0
-     - 1,981,794
+     - 1,982,787
    * - ``mtm_reset_sync``
      - 1
      - 3
@@ -181,9 +180,9 @@ that placement adds.
      - 105
    * - Total
      -
-     - 1,084,417
+     - 1,084,935
      - 225
-     - 35,670,712
+     - 35,675,745
 
 .. list-table:: Macros (``make synth``)
    :header-rows: 1
@@ -196,14 +195,14 @@ that placement adds.
      - 128
      - 10,204,147
      - buffer banks
-   * - ``RM_IHPSG13_2P_1024x32_c2_bm_bist``
-     - 16
-     - 4,226,677
-     - ingress staging
    * - ``RM_IHPSG13_1P_64x64_c2_bm_bist``
      - 16
      - 807,826
      - ingress descriptors
+   * - ``RM_IHPSG13_2P_1024x32_c2_bm_bist``
+     - 16
+     - 4,226,677
+     - ingress staging
    * - ``RM_IHPSG13_2P_512x32_c2_bm_bist``
      - 17
      - 2,561,052
@@ -211,7 +210,7 @@ that placement adds.
    * - ``RM_IHPSG13_2P_64x32_c2``
      - 48
      - 2,525,802
-     - gate lists and close times, time base delay line
+     - gate lists and close times
    * - Total
      - 225
      - 20,325,504
@@ -225,13 +224,20 @@ that placement adds.
    * - Worst negative slack
      - -14.713 ns
    * - Total negative slack
-     - -70,405.883 ns
-   * - Worst slack with the paths through ``u_reserve/frontier_o`` cut
-     - +0.77 ns
-   * - Wall time, synthesis (3 Yosys runs at a time, from scratch)
-     - 3,172 s
+     - -70,405.664 ns
+   * - Worst slack
+     - -14.713 ns
+   * - Wall time, synthesis
+     - 2,833 s
    * - Wall time, OpenSTA
-     - 223 s
+     - 245 s
+
+The synthesis time is that of the run that gave these figures, with two
+Yosys runs at a time on a loaded machine. It took ``mtm_bankarray``,
+``mtm_gate_timebase`` and ``mtm_reset_sync`` from the cache and mapped the
+36 other distinct units. A run from scratch on the previous version took
+3,172 s with three Yosys runs at a time, most of it in ``mtm_reserve``
+(2,698 s) and ``mtm_bankarray`` (2,047 s).
 
 .. list-table:: Worst setup paths (``make synth``)
    :header-rows: 1
@@ -281,12 +287,6 @@ that placement adds.
      - ``u_reserve/dest_q[67]_reg``
      - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[6]_reg``
 
-All ten start at the same flop and end in the same egress instance. The
-path runs through the frontier logic of ``mtm_reserve``, which leaves the
-unit after 19.74 ns, and then through the egress reader, the ring reader
-and the run logic of ``mtm_egress`` (10.4 ns). Every failing endpoint lies
-on a path through ``u_reserve/frontier_o``.
-
 .. list-table:: Worst path into each unit (``make synth``)
    :header-rows: 1
 
@@ -294,30 +294,26 @@ on a path through ``u_reserve/frontier_o``.
      - Slack (ns)
      - Levels
      - Startpoint
-   * - ``-----------------``
-     - -------
-     - ------
-     - ``------------------------------------------``
    * - ``mtm_egress``
      - -14.713
      - 135
      - ``u_reserve/dest_q[67]_reg``
-   * - ``mtm_pool``
-     - 2.810
-     - 53
-     - ``u_reserve/dest_q[10]_reg``
    * - ``mtm_gate``
-     - 2.847
-     - 28
+     - 2.981
+     - 29
      - ``m_axis_tready_i[10]``
+   * - ``mtm_pool``
+     - 3.283
+     - 55
+     - ``u_reserve/dest_q[10]_reg``
    * - ``mtm_reserve``
-     - 4.182
-     - 49
-     - ``u_pool/held_o[60]_reg``
+     - 4.114
+     - 48
+     - ``u_pool/held_o[85]_reg``
    * - ``mtm_ingress``
-     - 4.766
-     - 13
-     - ``s_axis_tuser_i[281]``
+     - 5.445
+     - 12
+     - ``s_axis_tuser_i[17]``
    * - ``mtm_regs``
      - 5.767
      - 16
@@ -327,10 +323,55 @@ on a path through ``u_reserve/frontier_o``.
      - 29
      - ``g_ingress[0].u_ingress/sched_req_q[35]_reg``
    * - ``mtm_gate_timebase``
-     - 6.011
+     - 6.013
      - 13
      - ``time_ns_i[8]``
-   * - ``port``
+   * - outputs
      - 10.617
      - 0
      - ``g_egress[0].u_egress/u_out/m_tvalid_o_reg``
+   * - ``mtm_reset_sync``
+     - 15.193
+     - 0
+     - ``u_reset_sync/sync_q[0]_reg``
+
+Failing path
+------------
+
+Every failing endpoint lies on a path through ``u_reserve/frontier_o``.
+On the previous version of the design, before ring segments could be lent
+to the pool, the worst slack with those paths cut was +0.77 ns (an OpenSTA
+session on the ``make synth`` netlist, not part of the target). The worst
+path starts at a destination flop of ``mtm_reserve``. It goes
+through the frontier logic, which leaves the unit after 19.74 ns, and
+through the reader, the ring reader and the run logic of ``mtm_egress``
+(10.4 ns). The frontier loop of ``mtm_reserve`` indexed each queue by the
+queue of every entry in turn, which synthesizes to a serial chain of
+read-modify-write multiplexers over the 48 entries.
+
+The frontier of each queue was then written as one AND-OR over the
+entries, which keeps the behaviour and adds no cycle. ``make synth`` on a
+copy of that previous version with only this change in
+``rtl/mtm_reserve.sv`` gave the figures below. The change is not in the
+version measured above. The frontier leaves ``mtm_reserve`` after
+4.43 ns.
+
+.. list-table:: Timing with the AND-OR frontier (``make synth``)
+   :header-rows: 1
+
+   * - Result
+     - Value
+   * - Worst negative slack
+     - 0.000 ns
+   * - Total negative slack
+     - 0.000 ns
+   * - Worst slack
+     - 0.955 ns
+   * - Worst path
+     - ``u_reserve/dest_q[70]_reg`` to
+       ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[28]_reg``,
+       59 levels
+   * - Cells of ``mtm_reserve``
+     - 125,082
+   * - Cells, total
+     - 1,065,793
