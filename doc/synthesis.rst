@@ -36,6 +36,9 @@ The flow has four steps, all run by ``make synth``.
      - OpenSTA on the joined netlist with the cell and macro Liberty files,
        and the summary in ``$(BUILD_DIR)/syn/summary.txt``
 
+``make synth-sta`` runs the timing step and the summary again on the last
+joined netlist, for a change of constraints.
+
 Slang keeps every instance as its own module, so a unit run sees the
 parameters of its own instance (the 16 egress and gate instances differ in
 their port number). A unit is flattened except for its sub-units
