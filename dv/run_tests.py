@@ -203,15 +203,16 @@ def compile_part(obj, top, log, cores, part):
             return False, cpu
         ok, more = make_model(obj, top, log, cores, ["mtm_rest"])
         return ok, cpu + more
+    # the sequences read no precompiled header, so a header built after them must not make
+    # them stale
+    keep = [option for header in headers for option in ("-o", header)]
     if part == "sequences":
         goals = [line.split(":")[0] for line in (obj / "mtm_opt.mk").read_text().splitlines()
                  if "private OPT_FAST" in line]
         if not goals:
             return True, 0.0
-        # the sequences read no precompiled header, and the other step builds those
-        return make_model(obj, top, log, cores,
-                          [option for header in headers for option in ("-o", header)] + goals)
-    ok, cpu = make_model(obj, top, log, cores, ["default"])
+        return make_model(obj, top, log, cores, keep + goals)
+    ok, cpu = make_model(obj, top, log, cores, keep + ["default"])
     return ok and (obj / "sim").exists(), cpu
 
 
