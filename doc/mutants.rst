@@ -167,9 +167,8 @@ Results
 -------
 
 The table below is from one run of ``make mutants`` on 2 cores of a shared
-machine, and the figures after it are from the same run. That run built and
-ran its own unfaulted copy of each testbench, as ``make mutants`` did before
-the mutants moved onto the unit builds of the test runner. The Line column
+machine, and the figures after it are from the same run, which includes the
+unit builds and unit tests that the mutants start from. The Line column
 gives the line of the draw. On this version of the RTL every row found its
 old text, most of them further down their file (m27, for example, on line
 354 of ``mtm_reserve.sv``), and none left the table.
@@ -408,11 +407,11 @@ old text, most of them further down their file (m27, for example, on line
      - 21, 6, 2
      - ``make mutants``
    * - wall time on 2 cores of a machine loaded about 2.5 times over
-     - 49 min 19 s, of which about 24 min build and run the seven
-       testbenches without a mutant
+     - 40 min 3 s
      - ``make mutants``
    * - CPU time (user and system, all processes)
-     - 2,622 s
+     - 2,405 s, of which 958 s build and run the seven unit testbenches,
+       the share that ``make test`` pays when both are goals
      - ``make mutants``
 
 Waivers
