@@ -575,8 +575,8 @@ reaches the two adjacent-cycle cases of the interlock:
        the next (``AllocThenContinuation``)
      - 12
 
-These tasks were run on commit edf4ec9, which holds the lending RTL, one at
-a time beside the fault runs:
+These tasks were run one by one on commit edf4ec9, which holds the lending
+RTL, beside the fault runs:
 
 .. list-table::
    :header-rows: 1
@@ -611,8 +611,29 @@ a time beside the fault runs:
    * - ``grant_bmc_ring1``
      - 24
      - passes, 136 s
+   * - ``reach_ring1``
+     - 24
+     - every cover reached, 582 s
+   * - ``ring_bmc``
+     - 16
+     - passes, 34 s
+   * - ``order_bmc``
+     - 12
+     - passes, 43 s
+   * - ``banks_pdr``
+     - unbounded
+     - passes, 21 s
+   * - ``own_bmc``
+     - 20
+     - passes, 49 s
+   * - ``value_bmc``
+     - 12
+     - passes, 79 s
+   * - ``words_bmc``
+     - 11
+     - passes, 157 s
 
-The ring-off tasks and ``reach_ring1`` were not run again on the lending RTL.
+The tasks ``segs_bmc``, ``grant_bmc``, ``reach`` were not run again on the lending RTL.
 
 Ring checker
 ------------
