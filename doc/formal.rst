@@ -575,8 +575,8 @@ reaches the two adjacent-cycle cases of the interlock:
        the next (``AllocThenContinuation``)
      - 12
 
-These tasks were run one by one on commit edf4ec9, which holds the lending
-RTL, beside the fault runs:
+Every task was run again, one or two at a time, on commit edf4ec9, which
+holds the lending RTL:
 
 .. list-table::
    :header-rows: 1
@@ -632,8 +632,17 @@ RTL, beside the fault runs:
    * - ``words_bmc``
      - 11
      - passes, 157 s
-
-The tasks ``segs_bmc``, ``grant_bmc``, ``reach`` were not run again on the lending RTL.
+   * - ``segs_bmc``
+     - 16
+     - passes, 271 s
+   * - ``grant_bmc``
+     - 24
+     - passes, 119 s
+   * - ``reach``
+     - 26
+     - passes, 278 s
+``reach`` and ``reach_ring1`` reached every cover of the table above in the same step as
+on the ring version before lending.
 
 Ring checker
 ------------
