@@ -640,9 +640,9 @@ holds the lending RTL:
      - passes, 119 s
    * - ``reach``
      - 26
-     - passes, 278 s
-``reach`` and ``reach_ring1`` reached every cover of the table above in the same step as
-on the ring version before lending.
+     - every cover reached, 278 s
+``reach`` and ``reach_ring1`` reached every cover of the Depth table in the
+same step as on the ring version before lending.
 
 Ring checker
 ------------
