@@ -575,8 +575,8 @@ reaches the two adjacent-cycle cases of the interlock:
        the next (``AllocThenContinuation``)
      - 12
 
-These tasks were run on commit edf4ec9, which holds the lending RTL, one at
-a time beside the fault runs:
+Every task was run again, one or two at a time, on commit edf4ec9, which
+holds the lending RTL:
 
 .. list-table::
    :header-rows: 1
@@ -611,8 +611,38 @@ a time beside the fault runs:
    * - ``grant_bmc_ring1``
      - 24
      - passes, 136 s
-
-The ring-off tasks and ``reach_ring1`` were not run again on the lending RTL.
+   * - ``reach_ring1``
+     - 24
+     - every cover reached, 582 s
+   * - ``ring_bmc``
+     - 16
+     - passes, 34 s
+   * - ``order_bmc``
+     - 12
+     - passes, 43 s
+   * - ``banks_pdr``
+     - unbounded
+     - passes, 21 s
+   * - ``own_bmc``
+     - 20
+     - passes, 49 s
+   * - ``value_bmc``
+     - 12
+     - passes, 79 s
+   * - ``words_bmc``
+     - 11
+     - passes, 157 s
+   * - ``segs_bmc``
+     - 16
+     - passes, 271 s
+   * - ``grant_bmc``
+     - 24
+     - passes, 119 s
+   * - ``reach``
+     - 26
+     - every cover reached, 278 s
+``reach`` and ``reach_ring1`` reached every cover of the Depth table in the
+same step as on the ring version before lending.
 
 Ring checker
 ------------
