@@ -130,13 +130,14 @@ Top-level tests
        takes a new segment, arrival swept over 560 cycles in 10 steps
    * - ``pool_c3``, ``pool_c5``, ``pool_c6``, ``pool_c7``
      - Murphi counterexamples C3, C5, C6 and C7 on full segments (see below)
-   * - ``pool_room.ring``, ``pool_idle.ring``, ``pool_c5.ring``,
-       ``pool_c6.ring``
+   * - ``pool_room.ring``, ``pool_idle.ring``, ``pool_c5.ring``
      - the same tests with the ring at its reset size R = N. The queues
        that take segments have their egress disabled, so the ring lends them
        nothing and detours have 24 segments in the large build and 12 in the
-       small build. The other pool tests take at most four segments and run
-       with the ring off only.
+       small build. ``pool_c6`` runs with the ring off only, because its
+       probed queue reads with its egress enabled and an empty ring lends it
+       a claimed segment, so the pool is never full there. The other pool
+       tests take at most four segments and run with the ring off only.
    * - ``hotspot4``, ``hotspot8``
      - the hot-spot workload of Switch Architecture with Banked Multi-port
        Memory, section 4.2, with bias 4 and 8, the same traffic with the pool
