@@ -402,14 +402,15 @@ the order given, ``CHECKER_PARALLEL=2`` runs two tests at a time, and
 ``CHECKER_SEPARATE=1`` builds one copy with only the row's line replaced for
 each row instead, which takes a full build per row.
 
-The table gives the run of ``make checker-faults CHECKER_COMMIT=496de4c
-CHECKER_PARALLEL=2 CHECKER_FAULTS=<rows>``, on the version with the
-multicast ring and lent ring segments. Cycles count from time zero, reset
+The table gives the run of ``make checker-faults CHECKER_COMMIT=73fbf1f
+CHECKER_PARALLEL=2``, on the version with the multicast ring and lent ring
+segments, which passed. An earlier run of the same rows on commit 496de4c gave
+the same cycles. Cycles count from time zero, reset
 included. The unfaulted tests ``smoke.small``, ``review.small``,
 ``pool_threshold.small``, ``pool_room.small``, ``pool_release.small``,
 ``pool_idle.small``, ``ring_order.small``, ``ring_desc.small``,
 ``ring_broadcast.small`` and ``ring_broadcast_half.small`` passed with every
-assertion silent. That run held one more row, for the lent-segment case of
+assertion silent. The run on 496de4c held one more row, for the lent-segment case of
 ``WriteOwnSegment`` (the ring room ignoring a lent segment, in
 ``ring_lend.small``). ``ring_lend.small`` failed without any fault on that
 version, with the pool holding one segment fewer than the model allows, and
