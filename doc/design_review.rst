@@ -72,8 +72,10 @@ Findings on the first plan
      - medium
      - A multicast request that meets a pending reference is refused for that
        turn and retried on its port's next turn.
-     - Top-level test ``ring_review5``, and the reserve unit test (multicast
-       requests passed over while a reference is pending).
+     - Top-level tests ``ring_review5`` and ``ring_retry`` (multicast requests
+       retried behind a pending reference, order compared at two ports), and
+       the reserve unit test (multicast requests passed over while a reference
+       is pending).
    * - 6
      - The gate time lags the time input by P cycles, and a time unit that
        corrects its rate would make every change of increment a step.
@@ -355,8 +357,9 @@ changed its plan before it was built.
      - A new ring size is taken only in a cycle in which the reservation
        pipeline holds no request, and the claimed segments are checked after
        that cycle's grant.
-     - Top-level test ``ring_size`` (40 size writes under unicast traffic), and
-       the reserve unit test (size handshake checked every cycle).
+     - Top-level tests ``ring_size`` (40 size writes under unicast traffic) and
+       ``ring_resize`` (size changes between multicast bursts), and the reserve
+       unit test (size handshake checked every cycle).
    * - 31
      - An egress that declines a ring slot because its buffer is full waits
        16 cycles for the bank to come round again at R = N and at R = N/2,
@@ -395,7 +398,8 @@ changed its plan before it was built.
      - low
      - A reference may set the continuation to the return point, which takes
        no pool segment.
-     - One directed case in the reserve unit test.
+     - One directed case in the reserve unit test. Top-level test
+       ``ring_detour`` (references in a queue that follows detours).
 
 The review also found the timing of the reservation pipeline stated
 differently in the protocol model and in the specification. The
@@ -543,7 +547,9 @@ sees the 32 segments of a ring that is off.
        lending until the ring allocates its next descriptor, so multicast waits
        only for the segments already lent. The specification states the
        refusal and its bound.
-     - Not fixed in this version.
+     - Fixed (Ring banks). Pool unit test (lending stopped by a refused ring
+       frame). Top-level test ``ring_lend`` checks the stop and fails on this
+       version, with its cause not yet settled (known issues).
    * - 39
      - ``EGRESS_EN`` bit 9 is cleared while unicast traffic to port 9
        continues. Its best-effort queue reads nothing, stays above its
@@ -562,7 +568,9 @@ sees the 32 segments of a ring that is off.
        whose egress is disabled after the grant, a MAC stall or a long closed
        window then blocks the ring as a queued reference already does, and the
        specification states it.
-     - Not fixed in this version.
+     - Fixed (Ring banks). Reserve unit test (no claimed segment for a queue
+       whose egress is disabled). Top-level test ``ring_lend`` checks it and
+       fails on this version (known issues).
    * - 40
      - The specification read with the plan gives two outcomes in four
        places. With R = N, the ring empty and segment 31 lent, a
@@ -586,7 +594,8 @@ sees the 32 segments of a ring that is off.
        decision already does for a ring release. A new ``RING_STATUS`` bit
        shows a lent segment, because EMPTY and CHANGE both read 1 while
        multicast frames are refused.
-     - Not fixed in this version.
+     - Fixed (Ring banks, Ring size, Registers, Same-cycle outcomes). Reserve
+       unit test (both same-cycle decisions), header check (``LENT``).
    * - 41
      - A unicast decision in cycle y grants claimed segment 24, and a
        multicast decision in y + 1 must refuse its frame. A multicast decision
@@ -608,5 +617,6 @@ sees the 32 segments of a ring that is off.
      - Formal ``lend_ring1`` reaches both pairs in step 12 with the one-bank
        ring, and ``segs_bmc_ring1`` (15) and ``ring_bmc_ring1`` (16) hold
        ``GrantOutsideRing`` and ``RingAllocNoLent`` on the lending RTL (see
-       Buffer core proofs, Lending of the ring segments). The pipeline model
-       and the directed test are not covered by the proofs.
+       Buffer core proofs, Lending of the ring segments). The reserve unit
+       test decides a broadcast in the cycles around a claimed-segment grant.
+       The pipeline model was not extended.
