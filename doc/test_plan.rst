@@ -243,12 +243,14 @@ Top-level tests
        egress, POOL_STATUS after each step, no drop.
    * - ``ring_lend``
      - the ring at N lends its segments to enabled queues while it is empty:
-       with every other segment held and a descriptor in use a crossing frame
-       is dropped as pool_full, with the ring empty it takes the lowest
-       claimed segment (POOL_STATUS, RING_STATUS.LENT), a multicast frame
-       then finds no ring room (ring_drop) and stops the lending, so a second
-       queue is refused a claimed segment, and a multicast frame is stored
-       again once the first queue has drained
+       with every other segment held and a descriptor in use a frame of a
+       stalled spare queue, above its threshold and too long for its fixed
+       free words, is dropped as pool_full, with the ring empty a crossing
+       frame of a holder takes the lowest claimed segment (POOL_STATUS,
+       RING_STATUS.LENT), a multicast frame then finds no ring room
+       (ring_drop) and stops the lending, so the spare queue is refused a
+       claimed segment again, and a multicast frame is stored again once the
+       holder has drained
    * - ``ring_review5``
      - design review case 5: two broadcast sources and long unicast frames to
        one destination, no staging_full and every port reserving in each

@@ -1989,6 +1989,7 @@ package mtm_tb_pkg;
       int place_missing[NumPorts];
       int pool_only[NumPorts];
       int be_only[NumPorts];
+      int skipped[NumPorts];
       int forwarded_causes[4] = '{CntTruncated, CntBadTkeep, CntRunt, CntFcsError};
       int deficit;
       int mc_none[NumPorts];
@@ -2008,6 +2009,7 @@ package mtm_tb_pkg;
         place_missing[p] = 0;
         pool_only[p] = 0;
         be_only[p] = 0;
+        skipped[p] = 0;
         missing_be[p] = 0;
         missing_sched[p] = 0;
         missing_sched_err_src[p] = 0;
@@ -2035,7 +2037,9 @@ package mtm_tb_pkg;
         mtm_expect e = all[i];
         if (e.delivered) continue;
         e.missing = 1;
-        if (e.directive == MustDeliver || (!e.may_drop && !e.may_skip)) begin
+        // a unicast drop that the test directs is no loss
+        if (e.directive == MustSkip && e.mc == null && !e.cls) skipped[e.src]++;
+        else if (e.directive == MustDeliver || (!e.may_drop && !e.may_skip)) begin
           if (lost < 10) mtm_log::error($sformatf("%0s never arrived", e.describe()));
           lost++;
         end
@@ -2107,7 +2111,7 @@ package mtm_tb_pkg;
 
         // resource drops
         resource = ing_read[p][CntStagingFull] + ing_read[p][CntBeFull] + ing_read[p][CntPoolFull];
-        if (no_loss && (resource - (be_full_allowed ? ing_read[p][CntBeFull] : 0) != 0 ||
+        if (no_loss && (resource - skipped[p] - (be_full_allowed ? ing_read[p][CntBeFull] : 0) != 0 ||
                         ing_read[p][CntSchedFull] != 0))
           mtm_log::error($sformatf(
                          "ingress %0d dropped frames for lack of room (staging %0d be %0d pool %0d sched %0d)",

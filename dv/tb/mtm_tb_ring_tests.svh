@@ -940,41 +940,75 @@
                                txn.rdata, value, size, change, empty, lent));
   endtask
 
+  // The model bounds a queue with an open reference loosely, so it may allow a grant that the
+  // hand calculation rules out. The drop is then checked by its counter, the pool status and the
+  // frame never being sent, and the model must only allow it.
+  task automatic expect_allowed(mtm_frame frame, int outcome);
+    mtm_pool_frame entry;
+    wait_decided(frame);
+    entry = pool_entry(frame);
+    if (entry == null || !entry.outcomes[outcome])
+      mtm_log::error($sformatf("%0s: the hand calculation gives %0s, which the pool model rules out",
+                               frame.describe(), outcome_names(1 << outcome)));
+  endtask
+
   // The ring at N lends its segments to enabled queues while it is empty. The queues take every
   // segment it does not claim with their egress disabled, then two of them are enabled with their
-  // MACs stalled. A multicast frame held at a stalled destination keeps a descriptor in use, so a
-  // frame that needs a new segment is dropped as pool_full. Once the ring is empty the same
-  // request takes the lowest claimed segment, a multicast frame finds no ring room and stops the
-  // lending, so the second queue is refused a claimed segment. After the first queue has drained,
-  // a multicast frame is stored again.
+  // MACs stalled. A spare queue, enabled and stalled, fills its fixed segment so that it stays
+  // above the threshold even if its egress has read the two short frames at its head, so its
+  // next frame must take a pool segment and cannot fit in the fixed free words. A
+  // multicast frame held at a stalled destination keeps a descriptor in use, so that frame is
+  // dropped as pool_full. Once the ring is empty a crossing frame of the first queue takes the
+  // lowest claimed segment, a multicast frame finds no ring room and stops the lending, so the
+  // spare queue is refused a claimed segment again. After the first queue has drained, a
+  // multicast frame is stored again.
+  //
+  // A crossing frame of a stalled holder is not used for the drops, because a return to its
+  // fixed segment is allowed whenever no segment is free and the words fit, and the fixed free
+  // words depend on how far its egress has read ahead.
   task automatic test_ring_lend();
     int unclaimed;
     int holder;
     int other;
+    int spare;
+    int holder_segs;
+    int spare_words[4] = '{17, 17, 382, 382};
     int src;
     int total;
     portmap_t dest;
     mtm_frame held[$];
     mtm_frame mine[$];
+    mtm_frame step[$];
     mtm_frame frame;
 
     unclaimed = PoolSegs - NumPorts / FixedBanks;
     src = 0;
+    spare = NumPorts - 3;
     dest = port_bit(NumPorts - 2) | port_bit(NumPorts - 1);
     env.model.no_loss = 1;
     egress_enable('0);
-    fill_pool('0, unclaimed, held);
+    fill_pool(dest | port_bit(spare), unclaimed, held);
     expect_pool_status(unclaimed);
     holder = fill_holders[0];
     other = fill_holders[1];
-    if (fill_holders[fill_holders.size()-1] >= NumPorts - 2)
-      $fatal(1, "ring_lend: the multicast destinations hold segments");
+    if (fill_holders[fill_holders.size()-1] >= spare)
+      $fatal(1, "ring_lend: the spare queue or the multicast destinations hold segments");
+    holder_segs = (unclaimed > 2 * fill_holders.size()) ? 3 : 2;
     total = held.size();
-    stall_egress(port_bit(holder) | port_bit(other) | port_bit(NumPorts - 2));
-    egress_enable(dest | port_bit(holder) | port_bit(other));
+    stall_egress(port_bit(holder) | port_bit(other) | port_bit(NumPorts - 2) | port_bit(spare));
+    egress_enable(dest | port_bit(holder) | port_bit(other) | port_bit(spare));
     wait_cycles(200);
 
-    // a descriptor in use, and a crossing frame that finds only claimed segments free
+    // the spare queue: 798 fixed words, at most the first two frames read, so U is at least 764
+    foreach (spare_words[k]) begin
+      frame = send_words(spare + 1, spare, spare_words[k]);
+      step.push_back(frame);
+      mine.push_back(frame);
+    end
+    total += step.size();
+    foreach (step[k]) expect_outcome(step[k], PlaceFixed);
+
+    // a descriptor in use, and a frame above the threshold that finds only claimed segments free
     mc_must_deliver(send(src, dest, 1'b0, 0, MaxFrameBytes));
     total++;
     wait_decided_total(total);
@@ -984,15 +1018,15 @@
       expect_outcome(frame, PlaceSegment);
       mine.push_back(frame);
     end
-    frame = send(holder + 1, port_bit(holder), 1'b0, 0, MaxFrameBytes);
+    frame = send(spare + 1, port_bit(spare), 1'b0, 0, MaxFrameBytes);
     env.model.directive[frame.id] = MustSkip;
-    expect_outcome(frame, DropPoolFull);
+    expect_allowed(frame, DropPoolFull);
     total += 2;
     expect_pool_status(unclaimed);
-    expect_counter(1'b0, holder + 1, CntPoolFull, 1);
+    expect_counter(1'b0, spare + 1, CntPoolFull, 1);
 
     // the ring empties and lends the lowest claimed segment
-    stall_egress(port_bit(holder) | port_bit(other));
+    stall_egress(port_bit(holder) | port_bit(other) | port_bit(spare));
     env.model.pool.ring_held = 0;
     wait_ring_empty();
     wait_cycles(100);
@@ -1010,24 +1044,18 @@
     wait_decided_total(total);
     expect_counter(1'b0, src, CntRingDrop, 1);
     env.model.pool.lend_stopped = 1;
-    for (int k = 0; k < 2; k++) begin
-      frame = send_words(other + 1, other, 382);
-      expect_outcome(frame, PlaceSegment);
-      mine.push_back(frame);
-    end
-    frame = send(other + 1, port_bit(other), 1'b0, 0, MaxFrameBytes);
+    frame = send(spare + 1, port_bit(spare), 1'b0, 0, MaxFrameBytes);
     env.model.directive[frame.id] = MustSkip;
-    expect_outcome(frame, DropPoolFull);
-    total += 2;
-    expect_counter(1'b0, other + 1, CntPoolFull, 1);
+    expect_allowed(frame, DropPoolFull);
+    expect_counter(1'b0, spare + 1, CntPoolFull, 2);
     expect_pool_status(unclaimed + 1);
 
-    // the first queue drains and gives back its three segments
-    stall_egress(port_bit(other));
+    // the first queue drains and gives back its segments and the lent one
+    stall_egress(port_bit(other) | port_bit(spare));
     foreach (held[i]) if (port_index(held[i].dest) == holder) wait_sent(held[i]);
     foreach (mine[i]) if (port_index(mine[i].dest) == holder) wait_sent(mine[i]);
     wait_cycles(500);
-    expect_pool_status(unclaimed - 2);
+    expect_pool_status(unclaimed + 1 - (holder_segs + 1));
     expect_ring_lent(RingSizeFull, 1'b1, 1'b1, 1'b0);
     mc_must_deliver(send(src, dest, 1'b0, 0, 300));
     total++;
@@ -1039,8 +1067,8 @@
     wait_ring_empty();
     expect_counter(1'b0, src, CntRingDrop, 1);
     expect_counter(1'b0, src, CntFrameIn, 2);
-    expect_counter(1'b0, holder + 1, CntPoolFull, 1);
-    expect_counter(1'b0, other + 1, CntPoolFull, 1);
+    expect_counter(1'b0, holder + 1, CntPoolFull, 0);
+    expect_counter(1'b0, spare + 1, CntPoolFull, 2);
     expect_counter(1'b1, NumPorts - 2, CntFrameOut, 2);
   endtask
 
