@@ -233,9 +233,10 @@ module mtm_ring_checker
     `MTM_ASSERT(ClearInOrder, desc_clear_i[p].valid |-> desc_clear_i[p].desc == clear_next[p])
     `MTM_ASSERT(RingReadBeforeClear, desc_clear_i[p].valid && !dropped_q[p] |-> frame_read[p])
 
-    // ring reads take the bank offered in the rotation, so they never meet
+    // Ring reads take the bank offered in the rotation, so they never meet. A ring bank read
+    // while the ring holds no frame belongs to a lent segment, which is read like any other.
     `MTM_ASSERT(RingReadOffered,
-                rd_cmd_i[p].en && ring_bank(rd_cmd_i[p].bank) |->
+                rd_cmd_i[p].en && ring_bank(rd_cmd_i[p].bank) && ring_used |->
                 ring_offer(ring_size_i, phase_q, port_t'(p)).valid &&
                 int'(rd_cmd_i[p].bank) == NumBanks - int'(ring_banks(ring_size_i)) +
                 int'(ring_offer(ring_size_i, phase_q, port_t'(p)).bank))
