@@ -696,7 +696,9 @@ frame's.
        frame dropped as too long is exempt.
      - ``RingFreedRead`` and ``ReadWrittenWord``, ``ring`` and ``words``
    * - ``RingReadOffered``
-     - A ring read takes the bank that the rotation offers its egress.
+     - A ring read takes the bank that the rotation offers its egress. A read
+       of a ring bank while the ring holds no frame is of a lent segment and
+       is not bound to the rotation.
      - the reader model reads only offered banks
    * - ``ReadsApart``
      - No two reads meet in one bank.
