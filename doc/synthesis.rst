@@ -123,10 +123,13 @@ There is no multicycle path, and no other exception.
 Results
 -------
 
-The figures below are from ``make synth`` on the version with the multicast ring and the lending of ring segments to the pool. Cells are standard
-cells without the macros, and the area includes the macros. The timing is
-before placement, with an ideal clock and no wire load, so it leaves out
-wires, clock skew and the buffering that placement adds.
+The figures below are from ``make synth`` on this version of the design,
+with the multicast ring, the lending of ring segments to the pool and the
+frontier of each queue written as one AND-OR over the reservation entries.
+Cells are standard cells without the macros, and the area includes the
+macros. The timing is before placement, with an ideal clock and no wire
+load, so it leaves out wires, clock skew and the buffering that placement
+adds.
 
 .. list-table:: Cells and area by unit (``make synth``)
    :header-rows: 1
@@ -138,9 +141,9 @@ wires, clock skew and the buffering that placement adds.
      - Area (um2)
    * - ``mtm_bankarray``
      - 1
-     - 237,127
+     - 237,409
      - 128
-     - 12,604,917
+     - 12,606,763
    * - ``mtm_egress``
      - 16
      - 168,658
@@ -168,14 +171,14 @@ wires, clock skew and the buffering that placement adds.
      - 988,968
    * - ``mtm_regs``
      - 1
-     - 74,869
+     - 73,727
      - 0
-     - 1,238,052
+     - 1,231,166
    * - ``mtm_reserve``
      - 1
-     - 145,094
+     - 127,019
      - 0
-     - 1,982,787
+     - 1,749,473
    * - ``mtm_reset_sync``
      - 1
      - 3
@@ -183,9 +186,9 @@ wires, clock skew and the buffering that placement adds.
      - 105
    * - Total
      -
-     - 1,084,935
+     - 1,066,000
      - 225
-     - 35,675,745
+     - 35,437,391
 
 .. list-table:: Macros (``make synth``)
    :header-rows: 1
@@ -225,22 +228,19 @@ wires, clock skew and the buffering that placement adds.
    * - Result
      - Value
    * - Worst negative slack
-     - -14.713 ns
+     - 0.000 ns
    * - Total negative slack
-     - -70,405.664 ns
+     - 0.000 ns
    * - Worst slack
-     - -14.713 ns
-   * - Wall time, synthesis
-     - 2,833 s
-   * - Wall time, OpenSTA
-     - 245 s
+     - 0.955 ns
 
-The synthesis time is that of the run that gave these figures, with two
-Yosys runs at a time on a loaded machine. It took ``mtm_bankarray``,
-``mtm_gate_timebase`` and ``mtm_reset_sync`` from the cache and mapped the
-36 other distinct units. A run from scratch on the previous version took
-3,172 s with three Yosys runs at a time, most of it in ``mtm_reserve``
-(2,698 s) and ``mtm_bankarray`` (2,047 s).
+The run that gave these figures mapped ``mtm_bankarray``, ``mtm_reserve``
+and ``mtm_regs`` and took the 36 other unit netlists from the cache, in
+1,035 s of synthesis and 442 s of OpenSTA with three Yosys runs at a time
+on a loaded machine. A second run took every unit from the cache and gave
+the same figures. A run from scratch on an earlier version took
+3,172 s, most of it in ``mtm_reserve`` (2,698 s) and ``mtm_bankarray``
+(2,047 s).
 
 .. list-table:: Worst setup paths (``make synth``)
    :header-rows: 1
@@ -249,46 +249,46 @@ Yosys runs at a time on a loaded machine. It took ``mtm_bankarray``,
      - Levels
      - Startpoint
      - Endpoint
-   * - -14.713
-     - 135
-     - ``u_reserve/dest_q[67]_reg``
+   * - 0.955
+     - 59
+     - ``u_reserve/dest_q[70]_reg``
+     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[28]_reg``
+   * - 0.961
+     - 60
+     - ``u_reserve/dest_q[70]_reg``
+     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[33]_reg``
+   * - 1.029
+     - 63
+     - ``u_reserve/dest_q[71]_reg``
      - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[28]_reg``
-   * - -14.707
-     - 136
-     - ``u_reserve/dest_q[67]_reg``
+   * - 1.036
+     - 64
+     - ``u_reserve/dest_q[71]_reg``
      - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[33]_reg``
-   * - -14.597
-     - 135
-     - ``u_reserve/dest_q[67]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[11]_reg``
-   * - -14.591
-     - 136
-     - ``u_reserve/dest_q[67]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[0]_reg``
-   * - -14.591
-     - 136
-     - ``u_reserve/dest_q[67]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[1]_reg``
-   * - -14.591
-     - 136
-     - ``u_reserve/dest_q[67]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[2]_reg``
-   * - -14.591
-     - 136
-     - ``u_reserve/dest_q[67]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[3]_reg``
-   * - -14.591
-     - 136
-     - ``u_reserve/dest_q[67]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[4]_reg``
-   * - -14.591
-     - 136
-     - ``u_reserve/dest_q[67]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[5]_reg``
-   * - -14.591
-     - 136
-     - ``u_reserve/dest_q[67]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[6]_reg``
+   * - 1.070
+     - 59
+     - ``u_reserve/dest_q[71]_reg``
+     - ``g_egress[9].u_egress/u_reader/u_runs/data_run_o[28]_reg``
+   * - 1.071
+     - 59
+     - ``u_reserve/dest_q[70]_reg``
+     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[11]_reg``
+   * - 1.076
+     - 60
+     - ``u_reserve/dest_q[71]_reg``
+     - ``g_egress[9].u_egress/u_reader/u_runs/data_run_o[33]_reg``
+   * - 1.077
+     - 60
+     - ``u_reserve/dest_q[70]_reg``
+     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[0]_reg``
+   * - 1.077
+     - 60
+     - ``u_reserve/dest_q[70]_reg``
+     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[1]_reg``
+   * - 1.077
+     - 60
+     - ``u_reserve/dest_q[70]_reg``
+     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[2]_reg``
 
 .. list-table:: Worst path into each unit (``make synth``)
    :header-rows: 1
@@ -298,33 +298,33 @@ Yosys runs at a time on a loaded machine. It took ``mtm_bankarray``,
      - Levels
      - Startpoint
    * - ``mtm_egress``
-     - -14.713
-     - 135
-     - ``u_reserve/dest_q[67]_reg``
+     - 0.955
+     - 59
+     - ``u_reserve/dest_q[70]_reg``
    * - ``mtm_gate``
      - 2.981
      - 29
      - ``m_axis_tready_i[10]``
    * - ``mtm_pool``
-     - 3.283
-     - 55
-     - ``u_reserve/dest_q[10]_reg``
+     - 4.026
+     - 50
+     - ``u_reserve/dest_q[51]_reg``
    * - ``mtm_reserve``
-     - 4.114
-     - 48
-     - ``u_pool/held_o[85]_reg``
+     - 4.451
+     - 47
+     - ``u_pool/held_o[24]_reg``
    * - ``mtm_ingress``
      - 5.445
      - 12
      - ``s_axis_tuser_i[17]``
-   * - ``mtm_regs``
-     - 5.767
-     - 16
-     - ``paddr_i[6]``
    * - ``mtm_bankarray``
-     - 5.911
-     - 29
-     - ``g_ingress[0].u_ingress/sched_req_q[35]_reg``
+     - 5.501
+     - 32
+     - ``g_ingress[5].u_ingress/sched_req_q[35]_reg``
+   * - ``mtm_regs``
+     - 5.943
+     - 16
+     - ``paddr_i[14]``
    * - ``mtm_gate_timebase``
      - 6.013
      - 13
@@ -338,43 +338,21 @@ Yosys runs at a time on a loaded machine. It took ``mtm_bankarray``,
      - 0
      - ``u_reset_sync/sync_q[0]_reg``
 
-Failing path
-------------
+Frontier path
+-------------
 
-Every failing endpoint lies on a path through ``u_reserve/frontier_o``.
-On the previous version of the design, before ring segments could be lent
-to the pool, the worst slack with those paths cut was +0.77 ns (an OpenSTA
-session on the ``make synth`` netlist, not part of the target). The worst
-path starts at a destination flop of ``mtm_reserve``. It goes
-through the frontier logic, which leaves the unit after 19.74 ns, and
-through the reader, the ring reader and the run logic of ``mtm_egress``
-(10.4 ns). The frontier loop of ``mtm_reserve`` indexed each queue by the
-queue of every entry in turn, which synthesizes to a serial chain of
-read-modify-write multiplexers over the 48 entries.
+The first ``make synth`` with the multicast ring failed by 14.713 ns (total
+negative slack -70,405.664 ns, 1,084,935 cells), and every failing endpoint
+lay on a path through ``u_reserve/frontier_o``. The path started at a
+destination flop of ``mtm_reserve``, left the unit after 19.74 ns through
+the frontier logic and took another 10.4 ns through the reader, the ring
+reader and the run logic of ``mtm_egress``, in 135 levels. The frontier loop
+indexed each queue by the queue of every entry in turn, which synthesizes
+to a serial chain of read-modify-write multiplexers over the 48 entries.
 
-The frontier of each queue was then written as one AND-OR over the
-entries, which keeps the behaviour and adds no cycle. ``make synth`` on a
-copy of that previous version with only this change in
-``rtl/mtm_reserve.sv`` gave the figures below. The change is not in the
-version measured above. The frontier leaves ``mtm_reserve`` after
-4.43 ns.
-
-.. list-table:: Timing with the AND-OR frontier (``make synth``)
-   :header-rows: 1
-
-   * - Result
-     - Value
-   * - Worst negative slack
-     - 0.000 ns
-   * - Total negative slack
-     - 0.000 ns
-   * - Worst slack
-     - 0.955 ns
-   * - Worst path
-     - ``u_reserve/dest_q[70]_reg`` to
-       ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[28]_reg``,
-       59 levels
-   * - Cells of ``mtm_reserve``
-     - 125,082
-   * - Cells, total
-     - 1,065,793
+The frontier of each queue is now one AND-OR over the entries, which keeps
+the behaviour and adds no cycle, so the scheduled start rule and the
+11-cycle latency are unchanged. The frontier leaves ``mtm_reserve`` after
+4.43 ns, and the worst path is the same route with 0.955 ns of slack. A
+registered frontier was not needed. The margin is before placement, so the
+run logic of the egress is the first candidate if placement takes it.
