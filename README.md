@@ -49,8 +49,10 @@ against a stepped time base.
   and return of idle queues to their fixed segment.
 - Best-effort multicast stored once in a ring of N or N/2 pool banks (or
   none), with one reference word per accepted destination written by the
-  reserve, descriptors (512 in the large build) freed in order, per-destination drops and a fixed
-  read rotation that keeps every reader at line rate.
+  reserve, descriptors (512 in the large build) freed in order,
+  per-destination drops and a fixed read rotation that keeps every reader at
+  line rate. While the ring holds no frame its segments are lent to
+  best-effort queues whose egress is enabled, after every other segment.
 - Bank arbitration with reads first and the oldest reservation next, and a
   write frontier per queue that the egress never passes.
 - Per-port gate lists of 64 entries with a shadow list, handover at a cycle
@@ -77,11 +79,13 @@ The test command, which CI runs, is
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | Yosys and OpenSTA on the large build at the slow corner (outside CI) |
 
-Lint, elab and the mutants run beside the test runner, and the command fails
-when any of them fails. The runner builds each testbench once and starts the
-longest chains of build and run first, ordered by the wall seconds of an
-earlier run in `dv/tests/run_seconds.txt`. A test that is not listed there is
-started early. The runner, `python3 dv/run_tests.py`, takes these options:
+Lint and elab run beside the test runner, and the command fails when any of
+them fails. With `test` and `mutants` both named, the test runner also runs
+the mutants on its own unit builds, so every unit is built once. The runner
+builds each testbench once and starts the longest chains of build and run
+first, ordered by the wall seconds of an earlier run in
+`dv/tests/run_seconds.txt`. A test that is not listed there is started early.
+The runner, `python3 dv/run_tests.py`, takes these options:
 
 | option | effect |
 | --- | --- |
@@ -89,10 +93,12 @@ started early. The runner, `python3 dv/run_tests.py`, takes these options:
 | `--jobs N` | cores for builds and runs together, all cores by default |
 | `--build-dir DIR` | build and log folder, `MTM_BUILD_DIR` or else `build/test` |
 | `--timeout SECONDS` | wall time after which a run fails, 1800 by default |
+| `--mutants DIR` | also runs the mutants of `dv/mutants/table.tsv` on the unit builds |
 
-The specification is `doc/interface.rst`, the design review is
-`doc/design_review.rst` and the protocol models are described in
-`doc/protocol_model.rst`.
+The specification is `doc/interface.rst` and the design review is
+`doc/design_review.rst`. The protocol models, proofs, mutants, synthesis and
+test plan are described in `doc/protocol_model.rst`, `doc/formal.rst`,
+`doc/mutants.rst`, `doc/synthesis.rst` and `doc/test_plan.rst`.
 
 ## Measured results
 
@@ -103,56 +109,80 @@ the large build unless stated. Targets come from the requirements.
 | --- | --- | --- | --- |
 | scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames (952 with the second beat after 2 cycles, 48 after 3) | `make test` (latency) |
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles | `make test` (latency) |
-| scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 174 frames | `make test` (latency_gated) |
-| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | no error in 7,423 held starts, 1,881 open-gate starts and 4,811 starts behind a busy egress, 240 steps (121 forward, 119 back) | `make test` (gate_schedule) |
-| the same on the small build | no error | no error in 3,745 held starts and 925 open-gate starts, 235 steps (124 forward, 111 back) | `make test` (gate_schedule.small) |
-| best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | none in 19,049 frames (9,535 on the small build), 9,162 of them judged at the covered rate because this time base runs up to 4% fast | `make test` (gate_schedule) |
-| the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,057 frames (4,573 fast, 4,345 slow, 3,718 wandering, 421 drain); 6,020 on the small build | `make test` (gate_rate, gate_rate.small) |
-| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled | no loss | 6,936 of 6,936 frames delivered in 210,546 cycles | `make test` (uniform90) |
-| the same on the small build | no loss | 3,421 of 3,421 frames delivered in 207,512 cycles | `make test` (uniform90.small) |
-| hot-spot load, bias 4, hot output rotating every 5,000 cycles, 80,000 cycles per run, loss with the pool against loss without | at most 0.5 | 5.46% against 18.58% of frames, ratio 0.294 (0.290 by bytes) | `make test` (hotspot4) |
-| the same with bias 8 | at most 0.5 | 14.11% against 27.67% of frames, ratio 0.510 (0.491 by bytes), missed | `make test` (hotspot8) |
-| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 29 of 30 killed (21 by a testbench check, 6 by an RTL assertion, 2 by a testbench cycle watchdog), 1 waived (m31), none survived | `make mutants` |
-| buffer core proofs on the formal build, ring off | proved | words 11, value 12, order 12, segment holders 16 cycles deep, write granted within 17 cycles to depth 24, every cover reached; bank rules unbounded (pdr) undecided on one rule after 30 minutes | `make formal` |
+| scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 188 frames | `make test` (latency_gated) |
+| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | no error in 1,682 open-gate and 7,997 held starts, 4,369 starts behind a busy egress, 239 steps (125 forward, 114 back) | `make test` (gate_schedule) |
+| the same on the small build | no error | no error in 1,045 open-gate and 3,489 held starts, 2,532 starts behind a busy egress, 230 steps (101 forward, 129 back) | `make test` (gate_schedule.small) |
+| best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | none in 18,977 frames, 9,308 of them judged at the covered rate because this time base runs up to 4% fast | `make test` (gate_schedule) |
+| the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,264 frames (4,602 fast, 4,471 slow, 3,751 wandering, 440 drain); none in 5,804 on the small build | `make test` (gate_rate, gate_rate.small) |
+| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 6,891 of 6,891 frames delivered in 209,476 cycles, at most 26 pool segments held | `make test` (uniform90) |
+| the same on the small build | no loss | 3,451 of 3,451 frames delivered in 205,888 cycles, at most 15 pool segments held | `make test` (uniform90.small) |
+| hot-spot load, bias 4, hot output rotating every 5,000 cycles, 80,000 cycles per run, loss with the pool against loss without | at most 0.5 | 5.46% against 18.39% of frames, ratio 0.297 (0.282 by bytes) | `make test` (hotspot4) |
+| the same with bias 8 | at most 0.5 | 13.85% against 27.35% of frames, ratio 0.507 (0.500 by bytes), missed | `make test` (hotspot8) |
+| line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) | `make test` (ring_broadcast, ring_broadcast_half) |
+| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 29 of 30 killed, 1 waived (m31), none survived | `make mutants` |
+| buffer core proofs on the formal build, ring off and a one-bank ring | proved | all 19 tasks pass (nine in each configuration and the lending covers): words 11, value 12, order 12, segment holders 16 (15 with the ring), ring rules 16, bank owner of a write 20 cycles deep, the other bank rules unbounded (pdr), write granted within 17 cycles to depth 24, every cover reached, both lending pairs of finding 41 reached at step 12 | `make formal` |
+| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows, each fired by its own property | `make checker-faults` |
+| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative slack | worst slack +0.955 ns (reserve frontier into the egress reader), no negative slack; 1,066,000 cells and 225 macros, 35.44 mm2 of which 20.33 mm2 macros | `make synth` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error | `make model` |
+| `.ci/run` on a fresh clone with an empty HOME | about 10 minutes | passed in 28 min 45 s (test runner 1,724 s of wall time, 8,530 CPU seconds with the mutants) on a machine shared with other builds and, for its last ten minutes, a second CI run | `.ci/run` |
 
 ## Known issues
 
-- The multicast ring is not in this version. A best-effort frame with more
-  than one destination is dropped and counted (ring_drop), and the ring
-  registers, ring watermarks and per-destination multicast drop counters do
-  not exist yet.
-- The hot-spot ratio at bias 8 is 0.510 against a target of at most 0.5
+- The hot-spot ratio at bias 8 is 0.507 against a target of at most 0.5
   (hotspot8, listed in `dv/tests/known_failures.txt`). It was 0.572 with two
-  detour records per queue. The design review (finding 29) puts the limit in
-  the total storage.
-- `make formal` fails: the unbounded proof of the bank rules (banks_pdr)
-  leaves one of its nine rules undecided after 30 minutes. The bounded proofs
-  are shallow (11 to 24 cycles), no bounded task reaches a pool continuation
-  and a return, the planted fault fixed_without_room is not caught at depth
-  11, and only the ring-off configuration exists. The harness reader reports
-  a queue idle whenever no frame is being read, which is weaker than the
-  specification.
-- `make checker-faults` fails on three pool rows: the bound checker did not
-  fire on seg_released_early (SegFreedEmpty) or idle_return_busy
-  (IdleSegFreedEmpty), and fixed_without_room fired WriteOnFreeWord instead
-  of RoomBound.
+  detour records per queue and 0.510 with four. The design review (finding
+  29) puts the limit in the total storage.
+- The test ring_lend (large and small) fails. It expects a frame that crosses
+  into a new segment while only lent segments are free to be dropped as
+  pool_full, but the Placement rule returns such a frame to its fixed
+  segment when it fits there, which depends on how far the egress has read
+  ahead of its stalled MAC. The test, not the RTL, is at fault.
+- With the ring at N, uniform90 uses lent ring segments (up to 26 of 32
+  segments held). Pool segments are granted whole, so the occupancy at the
+  busiest moment is about half of the storage held. A queue that holds a lent
+  segment and stops draining keeps the ring refusing multicast frames until
+  it has read past the segment, as the specification states.
+- `make formal` passes, but takes about 39 minutes on 2 cores against the 20
+  that it aims at. The owner rule of a write (WriteOwnBank) is proved only to
+  depth 20, since abc pdr left it undecided; the other bank rules are
+  unbounded. The bounded tasks are shallow (11 to 24 cycles), no words,
+  value, order or segment task reaches a continuation and a return, and the
+  fault fixed_without_room is caught only in the one-bank-ring segment task.
+  The read rotation is proved on the harness reader, as mtm_egress_ring is
+  not in the formal build, and the harness reader takes a ring frame's
+  length from its own table and never puts a frame back.
+- `make checker-faults` passes with 26 rows, but the row for a lent segment
+  was withdrawn, so the lending case of WriteOwnSegment and ReadOwnSegment
+  has not been seen to fire. The core checker takes the highest accepted
+  destination as a multicast frame's writer, so a ring write into a segment
+  lent to that queue would pass WriteOwnSegment. The ring checker's lending
+  conditions have faced no planted fault. The checker-fault run predates the
+  AND-OR frontier of the reserve, which keeps the behaviour.
+- Descriptor exhaustion cannot occur in the product builds, because a full
+  ring of minimum frames needs at most 481 of the 512 descriptors at R = N
+  (240 of 256 in the small build), so the descriptor-full branch is reached only in the pool
+  and reserve unit tests.
+- Outside ring_size and regs_ring_meet, the register check accepts whatever
+  the block answers to a `RING_CFG` write of a new size.
+- The specification does not state how far an egress may read a ring frame
+  ahead of a stalled MAC, the order in which multicast requests of one cycle
+  are acknowledged, whether a `RING_CFG` write with a partial `pstrb` waits
+  for the pipeline, or the outcome of an `EGRESS_EN` write in the cycle of a
+  multicast decision. It does not state in which cycle a scheduled frame
+  waiting behind a busy egress starts once the egress is free; the gate
+  checker allows 16 cycles, and the next opening when the gate closes
+  within them.
 - The guard band's F count (gate time) grows ahead of the wire when the time
   input runs slow for a long stretch of back-to-back frames, about 12 ms after
   60 s at -200 ppm, which then holds best effort back for as long when a list
   with a close becomes active (design review finding 37, not fixed).
-- `make synth` was not rerun on this version. The last complete run, on the
-  version before pool segments, gave 708,402 cells and 224 macros with no
-  negative slack at the slow corner before placement; a run on this version
-  was stopped in ABC on mtm_reserve before it finished.
-- The Murphi message model keeps two detour records per queue and was not
-  run with every feature on at once (it passes 17 million states in five
-  minutes), nor with best-effort unicast to two outputs with the pool on.
+- The synthesis figures are before placement (ideal clock, no wire load, hold
+  not checked), and the worst path keeps 0.955 ns.
+- The Murphi message model keeps two detour records per queue, and neither
+  model has ring segments lent to the pool (design review finding 41). The
+  message model was not run with every feature on at once (it passes 17
+  million states in five minutes), nor with best-effort unicast to two
+  outputs with the pool on.
 - Coverage and place and route are not run yet.
 - The mutant waiver m31 rests on reading the code, not on an eqy proof.
-- The specification does not state in which cycle a scheduled frame waiting
-  behind a busy egress starts once the egress is free. The gate checker
-  allows 16 cycles, and the next opening when the gate closes within them.
-- `.ci/run` took 15 minutes 55 seconds on an otherwise idle 8-core machine
-  (test runner 955 s of wall time and 4,175 CPU seconds, the mutants beside
-  it 934 s and 1,641 CPU seconds), against the ten minutes that CI aims at.
+- `.ci/run` took 28 minutes 45 seconds on a shared machine (8,530 CPU seconds for the test runner with the mutants, of which the two top-level builds take about 1,640), against the ten minutes that CI aims at. The test runner now builds each unit once for both the tests and the mutants and verilates without gate optimization, but no run on an idle machine was made against the ten minutes that CI aims at.
