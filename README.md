@@ -132,11 +132,16 @@ the large build unless stated. Targets come from the requirements.
   (hotspot8, listed in `dv/tests/known_failures.txt`). It was 0.572 with two
   detour records per queue and 0.510 with four. The design review (finding
   29) puts the limit in the total storage.
-- The test ring_lend (large and small) fails. It expects a frame that crosses
-  into a new segment while only lent segments are free to be dropped as
-  pool_full, but the Placement rule returns such a frame to its fixed
-  segment when it fits there, which depends on how far the egress has read
-  ahead of its stalled MAC. The test, not the RTL, is at fault.
+- ring_lend.small fails. For the holder's crossing frame with the ring empty
+  the reference model allows a continuation, a return and pool_full alike,
+  while the hand calculation says continuation, and which bound of the model
+  is loose on the small build has not been found. The large build passes.
+  An earlier version of the test expected pool_full where the Placement rule
+  returns a frame to its fixed segment when it fits there, which depends on
+  how far the egress has read ahead of its stalled MAC; the test now uses a
+  queue whose fixed segment cannot take the frame.
+- The properties of the ring checker (`dv/formal/mtm_ring_checker.sv`) have
+  faced planted faults only through their formal twins, not in simulation.
 - With the ring at N, uniform90 uses lent ring segments (up to 26 of 32
   segments held). Pool segments are granted whole, so the occupancy at the
   busiest moment is about half of the storage held. A queue that holds a lent
