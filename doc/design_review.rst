@@ -548,8 +548,9 @@ sees the 32 segments of a ring that is off.
        only for the segments already lent. The specification states the
        refusal and its bound.
      - Fixed (Ring banks). Pool unit test (lending stopped by a refused ring
-       frame). Top-level test ``ring_lend`` checks the stop and fails on this
-       version, with its cause not yet settled (known issues).
+       frame). Top-level test ``ring_lend`` checks the stop; it passes on the
+       large build, and ``ring_lend.small`` fails on a loose bound of the
+       reference model (known issues).
    * - 39
      - ``EGRESS_EN`` bit 9 is cleared while unicast traffic to port 9
        continues. Its best-effort queue reads nothing, stays above its
@@ -569,8 +570,8 @@ sees the 32 segments of a ring that is off.
        window then blocks the ring as a queued reference already does, and the
        specification states it.
      - Fixed (Ring banks). Reserve unit test (no claimed segment for a queue
-       whose egress is disabled). Top-level test ``ring_lend`` checks it and
-       fails on this version (known issues).
+       whose egress is disabled). Top-level test ``ring_lend`` checks it on
+       the large build.
    * - 40
      - The specification read with the plan gives two outcomes in four
        places. With R = N, the ring empty and segment 31 lent, a
