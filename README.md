@@ -124,7 +124,7 @@ the large build unless stated. Targets come from the requirements.
 | planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows, each fired by its own property | `make checker-faults` |
 | setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative slack | worst slack +0.955 ns (reserve frontier into the egress reader), no negative slack; 1,066,000 cells and 225 macros, 35.44 mm2 of which 20.33 mm2 macros | `make synth` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error | `make model` |
-| `.ci/run` on a fresh clone with an empty HOME | about 10 minutes | passed in 28 min 45 s (test runner 1,724 s of wall time, 8,530 CPU seconds with the mutants) on a machine shared with other builds and, for its last ten minutes, a second CI run | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | about 10 minutes | passed in 22 min 58 s (test runner 1,377 s of wall time, 8,503 CPU seconds with the mutants), with another CI run on the same machine for its first ten minutes | `.ci/run` |
 
 ## Known issues
 
@@ -190,4 +190,4 @@ the large build unless stated. Targets come from the requirements.
   outputs with the pool on.
 - Coverage and place and route are not run yet.
 - The mutant waiver m31 rests on reading the code, not on an eqy proof.
-- `.ci/run` took 28 minutes 45 seconds on a shared machine (8,530 CPU seconds for the test runner with the mutants, of which the two top-level builds take about 1,640), against the ten minutes that CI aims at. The test runner now builds each unit once for both the tests and the mutants and verilates without gate optimization, but no run on an idle machine was made against the ten minutes that CI aims at.
+- `.ci/run` took 22 minutes 58 seconds on a machine shared with another CI run for its first ten minutes (8,503 CPU seconds for the test runner with the mutants, of which the two top-level builds take about 1,650), against the ten minutes that CI aims at. The test runner now builds each unit once for both the tests and the mutants and verilates without gate optimization, but no run on an idle machine was made against the ten minutes that CI aims at.
