@@ -587,7 +587,8 @@ the first of these rules that applies:
 #. No descriptor is free, or the frame has no room in the ring: the frame is
    dropped and counted (ring_drop).
 #. Otherwise each destination d of the frame is accepted when, in cycle y,
-   bit d of ``EGRESS_EN`` is set, the occupancy U of best-effort queue d is
+   bit d of ``EGRESS_EN`` is set (the value in force in cycle y, see Multicast
+   decision and EGRESS_EN), the occupancy U of best-effort queue d is
    below the reference limit of 1024 words (8 in the formal build), and the
    queue has room for its reference by the rule below. A destination that is
    not accepted is dropped from the frame and counted at that destination
@@ -621,6 +622,33 @@ writes the ring frame, header first, as it would write a unicast frame. Each
 best-effort queue holds at most one pending reference. A pending reference is
 an outstanding write of its queue at its position, so the queue's write
 frontier never passes it and the queue is not idle while it waits.
+
+Order of multicast acknowledgements
+"""""""""""""""""""""""""""""""""""
+
+The pipeline acknowledges at most one request a cycle, unicast or multicast.
+In cycle a it acknowledges the eligible request of the first port in ascending
+order from port n, wrapping from N - 1 to 0, where n is the port after the one
+acknowledged last (port 0 after reset). A request is eligible when it is
+valid, no ``RING_CFG`` write holds the pipeline (see Ring size), and, for a
+multicast request, none of its destinations is blocked by the rule above. Multicast requests that wait in
+one cycle are therefore acknowledged one a cycle in this order. A request
+whose destinations meet those of a request acknowledged in cycle a is not
+eligible in cycles a + 1 and a + 2, nor afterwards while a reference of that
+decision is pending, and the round robin moves past it in the meantime.
+
+Multicast decision and EGRESS_EN
+""""""""""""""""""""""""""""""""
+
+A multicast decision in cycle y uses the ``EGRESS_EN`` value in force in cycle
+y. A write whose access phase is in cycle y does not change the decision, and
+is in force for decisions from cycle y + 1. A destination whose bit the write
+clears is therefore still accepted in cycle y when it passes the other rules,
+and its reference and the frame's descriptor bit stay until its egress is
+enabled again and starts or drops the frame. A write that sets a bit in cycle y does not
+let the decision of cycle y accept that destination, and the destination is
+dropped and counted (mc_drop). The lending of claimed segments to a unicast
+decision follows the same rule.
 
 The ring frontier is the ring vpos of the header of the oldest ring frame that
 is not yet completely written, or the ring reservation position when every
@@ -751,6 +779,27 @@ as too long is cleared in the cycle after the drop. The release position of
 its best-effort queue passes the reference in the cycle of the clear. A ring
 frame is put back for a scheduled frame only before it starts, so it is read
 again from its header and a put-back never follows the clear.
+
+Read-ahead of a stalled MAC
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each egress holds the data words it has read in a buffer of 16 words, in front
+of the beat it presents at its port. A data word counts in the buffer from the
+cycle its read is issued. The egress issues a data read, for a frame of either
+class and for a ring frame alike, only while the buffer holds fewer than 16
+words. While the MAC holds ``m_axis_tready_i`` low, the egress therefore reads
+at most 17 data words beyond the last beat the MAC has taken: the presented
+beat and 16 buffered words, counted over the frame being read and the frame
+before it. Header words and reference words are not counted. It may reach this
+bound while the MAC stalls.
+
+The descriptor bit and the release position do not wait for the MAC. A ring
+frame of at most 17 data words (68 bytes or less) can therefore be read
+completely, its descriptor bit cleared and its reference passed by the release
+position while the MAC still holds its first beat. In the same way the release
+position of a best-effort queue passes a unicast frame whose last read has been
+issued and whose first beat has been presented, and a pool segment that held
+only such frames can be released while the MAC stalls.
 
 Scheduled frames
 ^^^^^^^^^^^^^^^^
@@ -1422,8 +1471,10 @@ threshold.
 Ring size
 ^^^^^^^^^
 
-A ``RING_CFG`` write with SIZE = 3 returns PSLVERR without wait states. Any
-other ``RING_CFG`` write waits for the reservation pipeline. Let x be the
+A ``RING_CFG`` write with SIZE = 3 or with any ``pstrb_i`` bit clear returns
+PSLVERR without wait states, does not wait for the reservation pipeline and
+does not hold it. Any other ``RING_CFG`` write waits for the reservation
+pipeline. Let x be the
 cycle of its setup phase. The write is decided in cycle y, the first cycle
 from x + 1 on in which the best-effort pipeline holds no request (see Release
 of pool segments). The pipeline acknowledges no request in cycles x + 1 to y,
@@ -1589,6 +1640,14 @@ Same-cycle outcomes
    * - ``EGRESS_EN`` write and a frame start decided in the cycle of its
        access phase
      - the start uses the value before the write
+   * - ``EGRESS_EN`` write and a multicast decision in the cycle of its
+       access phase
+     - the decision uses the value before the write
+   * - multicast requests of several ports in one cycle
+     - acknowledged one a cycle in round-robin port order, a request with a
+       blocked destination passed over
+   * - ``RING_CFG`` write with a partial ``pstrb_i``
+     - PSLVERR without wait states, the pipeline not held
    * - best-effort and scheduled acceptance on one port
      - both are counted in frame_in
    * - errored scheduled frame that also underruns
