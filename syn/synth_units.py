@@ -128,6 +128,8 @@ def main():
     parser.add_argument("--out", required=True, type=Path)
     parser.add_argument("--cache", type=Path)
     parser.add_argument("--sources", help="file list of the build, for the cache key")
+    parser.add_argument("--only", help="map only the instances whose path matches, to fill the "
+                        "cache ahead of a run")
     args = parser.parse_args()
 
     modules = read_modules(args.rtlil)
@@ -135,6 +137,8 @@ def main():
         print(f"units: no module {args.top} in {args.rtlil}", file=sys.stderr)
         return 1
     units = [kind for kind, _ in modules[args.top]["cells"] if kind in modules]
+    if args.only:
+        units = [unit for unit in units if re.search(args.only, unit_path(unit, args.top))]
     if not units:
         print(f"units: {args.top} instantiates no module", file=sys.stderr)
         return 1
@@ -153,13 +157,30 @@ def main():
             for key, members in groups.items()}
     order = sorted(groups, key=lambda key: size[key], reverse=True)
 
+    # A source edited after the read no longer matches the RTLIL, so the source keys are taken
+    # before any mapping starts and only while every source is older than the RTLIL.
+    cache_keys = {}
+    if args.cache:
+        read_time = args.rtlil.stat().st_mtime
+        sources = set(shared)
+        for name in modules:
+            sources.update(SOURCE_ATTRIBUTE.findall(modules[name]["body"]))
+        edited = sorted(path for path in sources
+                        if Path(path).is_file() and Path(path).stat().st_mtime > read_time)
+        for path in edited:
+            print(f"units: {path} changed after the read, cache by RTLIL only", flush=True)
+        for key, members in groups.items():
+            cache_keys[key] = [] if edited else [
+                source_key(modules, members[0], args.top, key_salt, shared)]
+            cache_keys[key].append(f"rtlil-{key}")
+
     def map_group(key):
         first = groups[key][0]
         out_dir = args.out / unit_dir(unit_path(first, args.top))
         # by the sources, else by the elaborated logic
         cached = None
         if args.cache:
-            keys = [source_key(modules, first, args.top, key_salt, shared), f"rtlil-{key}"]
+            keys = cache_keys[key]
             found = [args.cache / name for name in keys if (args.cache / name / "netlist.v").is_file()]
             cached = found[0] if found else args.cache / keys[0]
         if cached and (cached / "netlist.v").is_file():
