@@ -210,12 +210,67 @@ def table(headings, rows):
     return lines
 
 
+# worst path of one budget report of a unit run, None when the unit has no such path
+def parse_budget(folder, name):
+    text = read_section(folder, name)
+    if "Startpoint: " not in text:
+        if text.strip() != "No paths found.":
+            raise ReportError(f"{folder / name}: cannot parse")
+        return None
+    return parse_paths(folder, name)[0]
+
+
+BUDGET_KINDS = (("input", "budget_in.txt"), ("output", "budget_out.txt"),
+                ("through", "budget_through.txt"))
+
+
+def report_budgets(units_dir, top):
+    from synth_units import unit_dir, unit_path
+
+    names = [line.strip() for line in read_section(units_dir, "units.txt").splitlines()
+             if line.strip()]
+    worst = {}
+    for name in names:
+        folder = units_dir / unit_dir(unit_path(name, top))
+        same = folder / "same_as.txt"
+        if same.is_file():
+            folder = units_dir / unit_dir(unit_path(same.read_text().strip(), top))
+        instance = unit_path(name, top)
+        unit = unit_of(instance + "/", False, top)
+        for kind, file_name in BUDGET_KINDS:
+            path = parse_budget(folder, file_name)
+            if path is None:
+                continue
+            key = (unit, kind)
+            if key not in worst or path["slack"] < worst[key]["slack"]:
+                worst[key] = dict(path, instance=instance)
+    rows = []
+    failures = []
+    for unit, kind in sorted(worst):
+        path = worst[(unit, kind)]
+        rows.append([unit, kind, f"{path['slack']:.3f}", f"{path['arrival']:.3f}", path["levels"],
+                     path["instance"], path["start"], path["end"]])
+        if path["slack"] < 0:
+            failures.append(f"{unit} {kind} budget exceeded by {-path['slack']:.3f} ns "
+                            f"({path['instance']}: {path['start']} to {path['end']})")
+    lines = ["Port budgets of each unit run alone", ""]
+    lines += table(["Unit", "Paths", "Slack", "Arrival", "Levels", "Instance", "Startpoint",
+                    "Endpoint"], rows)
+    lines.append("")
+    return lines, failures
+
+
 def report_build(build, sram_lib, area_cache):
     top = build.name
     units, submodules, macros = parse_stat(build, top, sram_lib, area_cache)
     paths = parse_paths(build, "paths.txt")
     internal = parse_paths(build, "internal.txt")
-    per_unit = parse_paths(build, "units.txt")
+    pairs = parse_paths(build, "pairs.txt")
+    per_unit = {}
+    for path in pairs:
+        unit = unit_of(path["end"], path["end_is_port"], top)
+        if unit not in per_unit or path["slack"] < per_unit[unit]["slack"]:
+            per_unit[unit] = path
     wns = parse_value(build, "wns.txt", "wns max")
     tns = parse_value(build, "tns.txt", "tns max")
     worst = parse_value(build, "worst.txt", "worst slack max")
@@ -262,12 +317,22 @@ def report_build(build, sram_lib, area_cache):
 
     lines += ["Worst path into each unit", ""]
     worst_rows = []
-    for path in sorted(per_unit, key=lambda path: path["slack"]):
+    for path in sorted(per_unit.values(), key=lambda path: path["slack"]):
         worst_rows.append([unit_of(path["end"], path["end_is_port"], top), f"{path['slack']:.3f}",
                           path["levels"], unit_of(path["start"], path["start_is_port"], top),
                           path["start"], path["end"]])
     lines += table(["To unit", "Slack", "Levels", "From unit", "Startpoint", "Endpoint"],
                    worst_rows)
+    lines.append("")
+
+    lines += ["Worst path of each pair of units, ten worst pairs", ""]
+    pair_rows = []
+    for path in sorted(pairs, key=lambda path: path["slack"])[:10]:
+        pair_rows.append([unit_of(path["start"], path["start_is_port"], top),
+                          unit_of(path["end"], path["end_is_port"], top), f"{path['slack']:.3f}",
+                          path["levels"], path["start"], path["end"]])
+    lines += table(["From unit", "To unit", "Slack", "Levels", "Startpoint", "Endpoint"],
+                   pair_rows)
     lines.append("")
 
     lines += ["Worst paths", ""]
@@ -279,30 +344,48 @@ def report_build(build, sram_lib, area_cache):
     lines += table(["Slack", "Arrival", "Levels", "From unit", "Startpoint", "To unit", "Endpoint"],
                    path_rows)
     lines.append("")
-    return lines
+    return lines, worst
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sram-lib", required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--units", type=Path, help="folder of the unit runs, for the budgets")
+    parser.add_argument("--period-ps", type=float, help="clock period, for the slack target")
+    parser.add_argument("--margin", type=float, default=0.2,
+                        help="worst slack required, as a fraction of the period")
     parser.add_argument("builds", nargs="+", type=Path)
     args = parser.parse_args()
 
     area_cache = {}
     lines = []
-    failed = False
+    failures = []
     for build in args.builds:
         try:
-            lines += report_build(build, args.sram_lib, area_cache)
+            build_lines, worst = report_build(build, args.sram_lib, area_cache)
+            lines += build_lines
+            if args.period_ps:
+                target = args.margin * args.period_ps / 1000
+                if worst < target:
+                    failures.append(f"{build.name} worst slack {worst:.3f} ns below "
+                                    f"{target:.3f} ns")
+            if args.units:
+                budget_lines, budget_failures = report_budgets(args.units, build.name)
+                lines += budget_lines
+                failures += budget_failures
         except ReportError as error:
-            print(f"report: {error}", file=sys.stderr)
             lines += [f"{build.name}", "", f"failed: {error}", ""]
-            failed = True
+            failures.append(str(error))
 
+    lines += ["Checks", ""]
+    lines += [f"failed: {failure}" for failure in failures] or ["passed"]
+    lines.append("")
     Path(args.out).write_text("\n".join(lines))
     print("\n".join(lines))
-    return 1 if failed else 0
+    for failure in failures:
+        print(f"report: {failure}", file=sys.stderr)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

@@ -23,18 +23,26 @@ report_tns -digits 3 > $out_dir/tns.txt
 report_wns -digits 3 > $out_dir/wns.txt
 report_worst_slack -max -digits 3 > $out_dir/worst.txt
 
-# worst path into each unit
-set endpoints [dict create]
-foreach pin [all_registers -data_pins] {
-  set name [get_full_name $pin]
+# worst path of each pair of units, the ports counting as one unit
+proc unit_of_pin {top name} {
   if {$top eq "mtm_top" && [regexp {^[^/]*u_([a-z_]+)/} $name -> unit]} {
-    dict lappend endpoints mtm_$unit $pin
-  } else {
-    dict lappend endpoints $top $pin
+    return mtm_$unit
+  }
+  return $top
+}
+set starts [dict create]
+foreach cell [all_registers] {
+  dict lappend starts [unit_of_pin $top [get_full_name $cell]/] $cell
+}
+dict set starts port [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set ends [dict create]
+foreach pin [all_registers -data_pins] {
+  dict lappend ends [unit_of_pin $top [get_full_name $pin]] $pin
+}
+dict set ends port [all_outputs]
+dict for {from from_points} $starts {
+  dict for {to to_points} $ends {
+    group_path -name "$from>$to" -from $from_points -to $to_points
   }
 }
-dict lappend endpoints port [all_outputs]
-dict for {unit pins} $endpoints {
-  group_path -name $unit -to $pins
-}
-report_checks -path_delay max -fields {fanout} -digits 3 > $out_dir/units.txt
+report_checks -path_delay max -fields {fanout} -digits 3 > $out_dir/pairs.txt

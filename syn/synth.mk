@@ -25,12 +25,16 @@ synth:
 	echo "synth $$(( $$(date +%s) - start ))" > $(SYN_DIR)/mtm_top/runtime.txt
 	$(MAKE) --no-print-directory synth-sta
 
-# timing and the report again from the last netlist, after a change of constraints
+# timing and the report again from the last netlist, after a change of constraints: the whole
+# build, then each distinct unit alone against the port budgets
 .PHONY: synth-sta
 synth-sta:
 	start=$$(date +%s) && \
 	$(SYN_ENV) TOP=mtm_top OUT_DIR=$(SYN_DIR)/mtm_top sta -no_splash -exit syn/sta.tcl \
 	  > $(SYN_DIR)/mtm_top/sta.log 2>&1 && \
+	$(SYN_ENV) python3 syn/sta_units.py --units $(SYN_DIR)/units --script syn/sta_unit.tcl \
+	  --jobs $(SYN_JOBS) && \
 	sed -i '/^sta /d' $(SYN_DIR)/mtm_top/runtime.txt && \
 	echo "sta $$(( $$(date +%s) - start ))" >> $(SYN_DIR)/mtm_top/runtime.txt
-	python3 syn/report.py --sram-lib $(SRAM_LIB) --out $(SYN_DIR)/summary.txt $(SYN_DIR)/mtm_top
+	python3 syn/report.py --sram-lib $(SRAM_LIB) --out $(SYN_DIR)/summary.txt \
+	  --units $(SYN_DIR)/units --period-ps $(SYN_PERIOD_PS) $(SYN_DIR)/mtm_top

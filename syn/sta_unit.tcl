@@ -1,0 +1,23 @@
+set unit $::env(UNIT)
+set out_dir $::env(OUT_DIR)
+
+read_liberty $::env(CELL_LIB)
+foreach lib [glob $::env(SRAM_LIB)/RM_IHPSG13_*_slow_1p08V_125C.lib] {
+  read_liberty $lib
+}
+read_verilog $out_dir/netlist.v
+link_design $unit
+read_sdc $::env(SDC_FILE)
+
+# The port delays of the constraints are the neighbour's share of the cycle, so a path that
+# meets them stays inside this unit's own share.
+set inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+set registers_in [all_registers -data_pins]
+set registers_out [all_registers -clock_pins]
+
+report_checks -path_delay max -from $inputs -to $registers_in -fields {fanout} -digits 3 \
+  > $out_dir/budget_in.txt
+report_checks -path_delay max -from $registers_out -to [all_outputs] -fields {fanout} -digits 3 \
+  > $out_dir/budget_out.txt
+report_checks -path_delay max -from $inputs -to [all_outputs] -fields {fanout} -digits 3 \
+  > $out_dir/budget_through.txt
