@@ -221,7 +221,7 @@ module mtm_pool
     end
   end
 
-  assign ring_free  = (descs_q != '0) && oldest_empty && fresh_q;
+  assign ring_free  = ring_holds && oldest_empty && fresh_q;
 
   // The words table is read at the next oldest index every cycle. A read of the row being
   // allocated is skipped, because the macro has no collision logic, and read again a cycle later.
@@ -265,7 +265,7 @@ module mtm_pool
   end
 
   assign size_decide = ring_size_req_i.valid && !rsv_busy_i;
-  assign size_ok = (ring_size_req_i.size == size_q) || ((descs_q == '0) && claim_free);
+  assign size_ok = (ring_size_req_i.size == size_q) || (!ring_holds && claim_free);
 
   // ring positions and descriptors
   always_comb begin
@@ -329,8 +329,8 @@ module mtm_pool
 
   always_comb begin
     ring_status_o.size   = size_q;
-    ring_status_o.empty  = descs_q == '0;
-    ring_status_o.change = (descs_q == '0) && ((owned_q & full_claim & ~claimed) == '0);
+    ring_status_o.empty  = !ring_holds;
+    ring_status_o.change = !ring_holds && ((owned_q & full_claim & ~claimed) == '0);
     ring_status_o.words  = occupancy;
     ring_status_o.descs  = descs_q;
     ring_status_o.lent   = lent;
@@ -365,8 +365,8 @@ module mtm_pool
   `MTM_ASSERT(OccupancyInRing, int'(occupancy) <= int'(ring_words(size_q)))
   `MTM_ASSERT(DescsInRange, int'(descs_q) <= NumDescs)
   `MTM_ASSERT(DescsMatchPointers, desc_t'(alloc_q - oldest_q) == desc_t'(descs_q))
-  `MTM_ASSERT(EmptyRingAtRelease, descs_q == '0 |-> occupancy == '0)
-  `MTM_ASSERT(FreeNeverWaitsForWords, descs_q != '0 && oldest_empty |-> fresh_q)
+  `MTM_ASSERT(EmptyRingAtRelease, !ring_holds |-> occupancy == '0)
+  `MTM_ASSERT(FreeNeverWaitsForWords, ring_holds && oldest_empty |-> fresh_q)
   `MTM_ASSERT(FreedWordsInRing,
               ring_free |-> frame_words != '0 && frame_words <= word_t'(occupancy))
 

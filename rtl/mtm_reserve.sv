@@ -157,6 +157,7 @@ module mtm_reserve
   vpos_t       [    NumAged-1:0]              entry_next;
   vpos_t       [    NumAged-1:0]              entry_base;
   logic        [    NumAged-1:0]              oldest;
+  logic        [  NumQueues-1:0][NumAged-1:0] oldest_of;
   logic        [  NumQueues-1:0]              has_writer;
   vpos_t       [  NumQueues-1:0]              writer_next;
   vpos_t       [  NumQueues-1:0]              writer_base;
@@ -533,9 +534,10 @@ module mtm_reserve
     writer_base = '0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       for (int unsigned e = 0; e < NumAged; e++) begin
-        has_writer[q] |= oldest[e] && (entry_queue[e] == queue_t'(q));
-        writer_next[q] |= {VposW{oldest[e] && (entry_queue[e] == queue_t'(q))}} & entry_next[e];
-        writer_base[q] |= {VposW{oldest[e] && (entry_queue[e] == queue_t'(q))}} & entry_base[e];
+        oldest_of[q][e] = oldest[e] && (entry_queue[e] == queue_t'(q));
+        has_writer[q] |= oldest_of[q][e];
+        writer_next[q] |= {VposW{oldest_of[q][e]}} & entry_next[e];
+        writer_base[q] |= {VposW{oldest_of[q][e]}} & entry_base[e];
       end
     end
 
@@ -574,11 +576,11 @@ module mtm_reserve
     head_status_o = '0;
     for (int unsigned d = 0; d < NumPorts; d++) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (oldest[int'(ctx_of(
+        if (oldest_of[queue_of(
+                ClassScheduled, port_t'(d)
+            )][int'(ctx_of(
                 ClassScheduled, port_t'(p)
-            ))] && dest_q[ctx_of(
-                ClassScheduled, port_t'(p)
-            )] == port_t'(d)) begin
+            ))]) begin
           head_status_o[d].valid = 1'b1;
           head_status_o[d].base |= base_q[ctx_of(ClassScheduled, port_t'(p))];
           head_status_o[d].done |= done_q[ctx_of(ClassScheduled, port_t'(p))];
