@@ -51,9 +51,11 @@ Findings on the first plan
      - high
      - A cut-through writer stays outstanding until its header rewrite is in
        the SRAM. Its final status is shown to the egress for one cycle before
-       it retires, and an egress that read an open header of a retired writer
-       reads the header again.
-     - Top-level test ``review`` (case b), egress unit test (re-read case).
+       it retires. The egress registers the frontier and the head writer
+       alike, so an open header always comes back while its writer is the
+       head writer (egress assertion ``a_open_header_head``).
+     - Top-level test ``review`` (case b), egress unit test (re-read case,
+       one header read).
    * - 4
      - The second word of a line-rate ingress comes 2 or 3 cycles after the
        first, so a start rule that waits for a word of lead starts about 4% of

@@ -431,6 +431,13 @@ written, except the unused reserved words of scheduled
 frames. A scheduled frame stays outstanding until its final header is
 written. The egress never reads at or past the frontier.
 
+Each egress takes the frontiers of its two queues, the ring frontier and the
+state of its scheduled queue's head writer into registers, and decides its reads
+from the values of the cycle before. A word written in cycle w can therefore be
+read from cycle w + 2 on, and a ring frame is judged complete by the ring
+frontier of the cycle before. The start check of Scheduled frames is the
+exception, as it uses the frontier of the decision cycle.
+
 Reservation order
 ^^^^^^^^^^^^^^^^^
 

@@ -98,6 +98,30 @@ module mtm_egress
   logic put_back;
   logic flush;
 
+  // The reader takes the frontiers and the head writer a cycle late, which keeps the reserve's
+  // search for the oldest write off its read paths. A late frontier only holds reads back. The
+  // head writer's age is advanced to the cycle it is used in. The start check below uses the
+  // frontier of its own cycle.
+  vpos_t be_frontier_q;
+  vpos_t sched_frontier_q;
+  ring_vpos_t ring_frontier_q;
+  head_status_t head_status_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      be_frontier_q <= '0;
+      sched_frontier_q <= '0;
+      ring_frontier_q <= '0;
+      head_status_q <= '0;
+    end else begin
+      be_frontier_q <= be_frontier_i;
+      sched_frontier_q <= sched_frontier_i;
+      ring_frontier_q <= ring_frontier_i;
+      head_status_q <= head_status_i;
+      head_status_q.age <= age_inc(head_status_i.age);
+    end
+  end
+
   assign head_valid = (desc_count != '0);
   assign head_alone = (desc_count == 2'd1) && !head.started && !head.skip;
   assign sched_waiting = gate_status_i.sched_open && sched_queued;
@@ -118,17 +142,17 @@ module mtm_egress
   ) u_reader (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .be_frontier_i   (be_frontier_i),
-      .sched_frontier_i(sched_frontier_i),
+      .be_frontier_i   (be_frontier_q),
+      .sched_frontier_i(sched_frontier_q),
       .be_rsv_ptr_i    (be_rsv_ptr_i),
       .sched_rsv_ptr_i (sched_rsv_ptr_i),
-      .head_status_i   (head_status_i),
+      .head_status_i   (head_status_q),
       .be_detour_i     (be_detour_i),
       .link_i          (link_i),
       .be_idle_return_i(be_idle_return_i),
       .be_idle_o       (be_idle_o),
       .ring_size_i     (ring_size_i),
-      .ring_frontier_i (ring_frontier_i),
+      .ring_frontier_i (ring_frontier_q),
       .desc_clear_o    (desc_clear_o),
       .be_read_evt_o   (be_read_evt_o),
       .sched_open_i    (gate_status_i.sched_open),

@@ -52,7 +52,6 @@ module mtm_egress_reader
   typedef enum logic [2:0] {
     RdIdle,
     RdHeader,
-    RdReread,
     RdData,
     RdRing
   } rd_state_e;
@@ -104,6 +103,7 @@ module mtm_egress_reader
 
   // returned words
   header_t rd_hdr;
+  frame_desc_t be_desc;
   logic final_errored;
   len_t final_len;
   logic closed_errored;
@@ -147,6 +147,21 @@ module mtm_egress_reader
   logic peek_back;
 
   assign rd_hdr = header_t'(rd_data_i);
+
+  // best-effort and ring frames alike, from their returned header
+  assign be_desc = '{
+          cls: ClassBestEffort,
+          known: 1'b1,
+          skip: 1'b0,
+          started: 1'b0,
+          refused: 1'b0,
+          passed: 1'b0,
+          errored: 1'b0,
+          words: data_words(rd_hdr.len_bytes),
+          len_bytes: rd_hdr.len_bytes,
+          itime: rd_hdr.itime,
+          age: AgeMax
+      };
   assign final_errored = head_status_i.final_hdr.errored;
   assign final_len = head_status_i.final_hdr.len_bytes;
   assign closed_errored = rd_hdr.open ? final_errored : rd_hdr.errored;
@@ -224,11 +239,6 @@ module mtm_egress_reader
     unique case (rd_state_q)
       RdIdle: ;
 
-      RdReread: begin
-        hdr_issue  = 1'b1;
-        rd_state_d = RdHeader;
-      end
-
       // header parse
       RdHeader: begin
         if (hdr_back) begin
@@ -240,21 +250,9 @@ module mtm_egress_reader
             rd_state_d = RdRing;
           end else if (rd_cls_q == ClassBestEffort) begin
             rd_known_d = 1'b1;
-            rd_words_d = data_words(rd_hdr.len_bytes);
+            rd_words_d = be_desc.words;
             desc_push = 1'b1;
-            desc_push_val = '{
-                cls: ClassBestEffort,
-                known: 1'b1,
-                skip: 1'b0,
-                started: 1'b0,
-                refused: 1'b0,
-                passed: 1'b0,
-                errored: 1'b0,
-                words: data_words(rd_hdr.len_bytes),
-                len_bytes: rd_hdr.len_bytes,
-                itime: rd_hdr.itime,
-                age: AgeMax
-            };
+            desc_push_val = be_desc;
             rd_state_d = RdData;
           end else if (!rd_hdr.open || (head_match && head_status_i.done)) begin
             rd_known_d = 1'b1;
@@ -281,7 +279,7 @@ module mtm_egress_reader
             end else begin
               rd_state_d = RdData;
             end
-          end else if (head_match) begin
+          end else begin
             desc_push = 1'b1;
             desc_push_val = '{
                 cls: ClassScheduled,
@@ -297,9 +295,6 @@ module mtm_egress_reader
                 age: age_inc(head_status_i.age)
             };
             rd_state_d = RdData;
-          end else begin
-            // The rewrite landed while the open header was in flight, so fetch it again.
-            rd_state_d = RdReread;
           end
         end
       end
@@ -327,21 +322,9 @@ module mtm_egress_reader
       RdRing: begin
         if (ring_hdr_back) begin
           rd_known_d = 1'b1;
-          rd_words_d = data_words(rd_hdr.len_bytes);
+          rd_words_d = be_desc.words;
           desc_push = 1'b1;
-          desc_push_val = '{
-              cls: ClassBestEffort,
-              known: 1'b1,
-              skip: 1'b0,
-              started: 1'b0,
-              refused: 1'b0,
-              passed: 1'b0,
-              errored: 1'b0,
-              words: data_words(rd_hdr.len_bytes),
-              len_bytes: rd_hdr.len_bytes,
-              itime: rd_hdr.itime,
-              age: AgeMax
-          };
+          desc_push_val = be_desc;
         end
         if (ring_done) begin
           read_ptr_d[ClassBestEffort] = rd_base_q + 1'b1;
@@ -649,6 +632,11 @@ module mtm_egress_reader
   `MTM_ASSERT(a_sched_read_open, hdr_issue && (issue_cls == ClassScheduled) |-> sched_open_i)
   `MTM_ASSERT_KNOWN(a_header_known, hdr_back ? rd_data_i : '0)
   `MTM_ASSERT(a_sched_header, hdr_back && (rd_cls_q == ClassScheduled) |-> !rd_hdr.mcref)
+  // The frontier and the head writer arrive equally late, so an open header read behind the
+  // frontier comes back while its frame is still the head writer.
+  `MTM_ASSERT(
+      a_open_header_head,
+      hdr_back && (rd_state_q == RdHeader) && (rd_cls_q == ClassScheduled) && rd_hdr.open |-> head_match)
   `MTM_ASSERT(a_be_data_in_run, data_issue && (rd_cls_q == ClassBestEffort) |-> be_data_ready)
   `MTM_ASSERT(a_be_idle_return, be_idle_return_i |-> be_idle_o && !be_frame)
 

@@ -1154,7 +1154,8 @@ module tb_mtm_egress;
       $fatal(1, "underrun counted %0d times", count_underrun - start_count);
   endtask
 
-  // the second writer ends while its open header is in flight, so the header is read twice
+  // The second writer ends just after the first. The egress sees the frontier and the head writer
+  // equally late, so the open header comes back while its frame is the head writer and is read once.
   task automatic test_reread();
     frame_c first;
     frame_c second;
@@ -1171,7 +1172,7 @@ module tb_mtm_egress;
     expect_frame(first, StartExact, c0 + int'(CtLatency));
     expect_frame(second, StartAny, 0);
     drain();
-    if (watch_reads != 2) $fatal(1, "second header read %0d times, want 2", watch_reads);
+    if (watch_reads != 1) $fatal(1, "second header read %0d times, want 1", watch_reads);
     watch_bank = -1;
   endtask
 
