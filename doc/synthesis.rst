@@ -32,12 +32,32 @@ The flow has four steps, all run by ``make synth``.
      - The glue logic of ``mtm_top`` mapped with every unit as a black box,
        then joined with the unit netlists, cell statistics
    * - Timing
-     - ``syn/sta.tcl``, ``syn/mtm_top.sdc``, ``syn/report.py``
+     - ``syn/sta.tcl``, ``syn/mtm_top.sdc``
      - OpenSTA on the joined netlist with the cell and macro Liberty files,
-       and the summary in ``$(BUILD_DIR)/syn/summary.txt``
+       with the worst path of each pair of units
+   * - Budgets
+     - ``syn/sta_units.py``, ``syn/sta_unit.tcl``, ``syn/mtm_top.sdc``
+     - OpenSTA on each distinct unit netlist alone, with the same
+       constraints, for the paths from its inputs to its registers, from its
+       registers to its outputs and from its inputs to its outputs
+   * - Summary
+     - ``syn/report.py``
+     - ``$(BUILD_DIR)/syn/summary.txt`` and the checks below, which make
+       ``make synth`` fail when one of them fails
 
-``make synth-sta`` runs the timing step and the summary again on the last
-joined netlist, for a change of constraints.
+``make synth-sta`` runs the timing, budget and summary steps again on the last
+netlists, for a change of constraints.
+
+The summary fails when the worst slack of the whole build is below 20% of the
+period (3.125 ns), when a unit run alone has a path with negative slack, or
+when a report is missing or cannot be parsed.
+
+``syn/synth_units.py --only REGEX`` maps only the unit instances whose path
+matches into the cache, so that a later ``make synth`` takes them from there.
+The source part of a cache key is taken before any mapping starts, and only
+while every source file is older than the RTLIL of the read step. A source
+edited after the read gives no source key, and the netlist is kept under the
+key of its RTLIL alone.
 
 Slang keeps every instance as its own module, so a unit run sees the
 parameters of its own instance (the 16 egress and gate instances differ in
@@ -79,6 +99,10 @@ The cells ``sg13g2_lgcp_1``, ``sg13g2_slgcp_1``, ``sg13g2_sighold`` and
 Constraints
 -----------
 
+``syn/mtm_top.sdc`` is the one constraint file of the block. It serves
+``make synth`` for the whole build and for each unit alone, and the layout of
+each unit.
+
 .. list-table::
    :header-rows: 1
 
@@ -86,18 +110,23 @@ Constraints
      - Value
    * - Clock ``clk_i``
      - 15.625 ns, ideal before placement
-   * - Input delay, every input but ``clk_i`` and ``rst_ni``
-     - 4.688 ns (30% of the period)
+   * - Input delay, every input but ``clk_i``
+     - 6.250 ns maximum (40% of the period), 0.100 ns minimum
    * - Output delay, every output
-     - 4.688 ns (30% of the period)
+     - 6.250 ns maximum (40% of the period), -0.200 ns minimum (0.200 ns of
+       hold in the neighbour)
    * - Input driver
      - ``sg13g2_buf_4``
    * - Output load
      - 6 fF
 
-The port budgets assume that a flop in the neighbouring block drives or
-samples each port and keeps 30% of the cycle for its clock-to-output or
-setup time and the wire to this block.
+The maximum delays give the neighbouring block 40% of the cycle for its
+clock-to-output or setup time and the wire. A unit therefore has 60% of the
+cycle (9.375 ns, less the setup time of the capturing flop) for a path from one
+of its inputs to a register or from a register to one of its outputs, and 20%
+for a path from an input straight to an output. A path between two units
+meets both budgets when each unit, timed alone, shows no negative slack. Hold
+is not checked before placement.
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
@@ -123,9 +152,11 @@ There is no multicycle path, and no other exception.
 Results
 -------
 
-The figures below are from ``make synth`` on this version of the design,
-with the multicast ring, the lending of ring segments to the pool and the
-frontier of each queue written as one AND-OR over the reservation entries.
+``make synth`` has not yet been run to the end on this version of the design
+or with the constraints above. The figures below are from ``make synth`` on the
+previous version, before the egress registered the frontier, with every port
+delay at 30% of the period (4.688 ns) and no budget or slack check. They are
+kept for reference and are not those of this version.
 Cells are standard cells without the macros, and the area includes the
 macros. The timing is before placement, with an ideal clock and no wire
 load, so it leaves out wires, clock skew and the buffering that placement
@@ -350,9 +381,22 @@ reader and the run logic of ``mtm_egress``, in 135 levels. The frontier loop
 indexed each queue by the queue of every entry in turn, which synthesizes
 to a serial chain of read-modify-write multiplexers over the 48 entries.
 
-The frontier of each queue is now one AND-OR over the entries, which keeps
-the behaviour and adds no cycle, so the scheduled start rule and the
-11-cycle latency are unchanged. The frontier leaves ``mtm_reserve`` after
-4.43 ns, and the worst path is the same route with 0.955 ns of slack. A
-registered frontier was not needed. The margin is before placement, so the
-run logic of the egress is the first candidate if placement takes it.
+The frontier of each queue was then written as one AND-OR over the entries,
+which kept the behaviour and added no cycle. The frontier left ``mtm_reserve``
+after 4.43 ns, and the worst path was the same route with 0.955 ns of slack in
+59 levels, from ``u_reserve/dest_q[70]_reg`` to
+``g_egress[14].u_egress/u_reader/u_runs/data_run_o[28]_reg``, of which about
+10.2 ns lay in ``mtm_egress``. With the budgets above that path exceeds the
+input budget of ``mtm_egress`` by about 0.8 ns, and the whole route would
+cross millimetres of wire after placement.
+
+Each egress now takes the frontiers of its two queues, the ring frontier and
+the head writer of its scheduled queue into registers, and its reader works
+from those. The path from ``mtm_reserve`` then ends at these registers, so
+the reserve's search for the oldest entry and the reader's logic fall in two
+separate cycles. The reader sees a write one cycle later, which the interface
+specification states in the section Write path. The start check of a
+scheduled frame still uses the frontier of its own cycle, so its rule is
+unchanged. With the frontier and the head writer equally late, an open header
+always comes back while its writer is the head writer, so the header re-read
+of the reader was removed and is now an assertion.
