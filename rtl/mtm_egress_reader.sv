@@ -114,6 +114,7 @@ module mtm_egress_reader
   logic fifo_room;
   logic head_match;
   logic sched_avail;
+  logic sched_waiting;
   logic be_avail;
   logic desc_room;
   logic desc_settled;
@@ -182,6 +183,10 @@ module mtm_egress_reader
   assign head_match = head_status_i.valid && (head_status_i.base == rd_base_q) &&
       (rd_cls_q == ClassScheduled) && (rd_state_q != RdIdle);
   assign sched_avail = vpos_ahead(sched_frontier_i, read_ptr_q[ClassScheduled]);
+
+  // A reserved scheduled frame with its gate open would put a new best-effort frame back at
+  // once, also in the cycle before the late frontier shows its header.
+  assign sched_waiting = sched_open_i && vpos_ahead(sched_rsv_ptr_i, read_ptr_q[ClassScheduled]);
   assign be_avail = vpos_ahead(be_frontier_i, read_ptr_q[ClassBestEffort]) && be_ptr_ready;
   assign be_frame = (rd_state_q != RdIdle) && (rd_cls_q == ClassBestEffort);
   assign run_ready = (rd_cls_q == ClassScheduled) || be_data_ready;
@@ -384,7 +389,7 @@ module mtm_egress_reader
       if (sched_avail && sched_open_i) begin
         hdr_issue = 1'b1;
         issue_cls = ClassScheduled;
-      end else if (be_avail && !flush_i) begin
+      end else if (be_avail && !flush_i && !sched_waiting) begin
         hdr_issue = 1'b1;
         issue_cls = ClassBestEffort;
       end
