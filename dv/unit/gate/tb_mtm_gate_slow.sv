@@ -8,7 +8,7 @@ module tb_mtm_gate_slow (
 
   import mtm_pkg::*;
   import mtm_gate_pkg::gate_tb_t;
-  import mtm_gate_pkg::gate_slot_t;
+  import mtm_gate_pkg::gate_cur_t;
   import mtm_gate_pkg::list_info_t;
 
   // figures of the gate specification, typed in independently of the RTL package
@@ -37,7 +37,7 @@ module tb_mtm_gate_slow (
   logic [63:0] time_ns;
   logic [7:0] time_frac;
   gate_tb_t tb_bus;
-  gate_slot_t cur;
+  gate_cur_t cur;
   list_info_t [1:0] info;
   logic enable = 1'b0;
   gate_query_t query = '0;
@@ -70,8 +70,8 @@ module tb_mtm_gate_slow (
   // executor presents it. Entry 0 closes best effort for ClosedNs, and entry 1 keeps it open to
   // the end of the cycle, where the next close is. The close after entry 0 lies 80 us past its end
   // and counts as none.
-  function automatic gate_slot_t slot_at(longint unsigned t, bit valid);
-    gate_slot_t slot;
+  function automatic gate_cur_t slot_at(longint unsigned t, bit valid);
+    gate_cur_t slot;
     longint unsigned cycle_start;
     slot = '0;
     if (!valid || t < list_base) return slot;
