@@ -1,10 +1,7 @@
 // Best effort after a long run of back-to-back frames with the time input at its slowest ordinary
-// advance. The guard band runs on its own behind a time base of its own, so that millions of
-// frames take little time, and the entry in force is given to it as the executor would.
-module tb_mtm_gate_slow (
-    input  logic start_i,
-    output logic done_o
-);
+// advance. The guard band runs on its own behind a time base, so that millions of frames take
+// little time, and the entry in force is given to it as the executor would.
+module tb_mtm_gate_slow;
 
   import mtm_pkg::*;
   import mtm_gate_pkg::gate_tb_t;
@@ -25,11 +22,7 @@ module tb_mtm_gate_slow (
   logic   rst_n = 1'b0;
   longint cyc = 0;
 
-  initial begin
-    done_o = 1'b0;
-    wait (start_i);
-    forever #5 clk = ~clk;
-  end
+  always #5 clk = ~clk;
 
   always @(posedge clk) cyc <= cyc + 1;
 
@@ -215,7 +208,6 @@ module tb_mtm_gate_slow (
 
     run_frames = 2_000_000;
     void'($value$plusargs("slow_frames=%d", run_frames));
-    wait (start_i);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (Delay + 20) @(posedge clk);
@@ -270,7 +262,8 @@ module tb_mtm_gate_slow (
     $display(
         "slow run: %0d frames at %0d/256 ns a cycle over %0d cycles, latest resume %0d ns after an opening (bound %0d ns), %0d gated frames before their close on the wire",
         frames, SlowAdvance, cyc, worst, wire_of(FrameBytes), checked);
-    done_o = 1'b1;
+    $display("PASS");
+    $finish;
   end
 
 endmodule
