@@ -813,19 +813,29 @@ Scheduled frames
 
 Let R be the cycle in which a scheduled frame is reserved. R is c0 + 1, where
 c0 is the cycle its first ingress beat is accepted, unless the frame waited
-behind its port's previous scheduled frame (see Write path). A scheduled frame
-starts cut-through at a fixed time after R. Its first beat is presented in
-cycle
+behind its port's previous scheduled frame (see Write path). Let E be the cycle
+in which the MAC takes the last beat of the frame before it on the port (if
+any), of either class. A scheduled frame starts cut-through at a fixed time
+after the later of R and E. Its first beat is presented in cycle
 
-    max(R + 10, g + 8)
+    max(R + 10, E + 8, g + 8)
 
 where g is the first cycle of the scheduled gate's current open window (the
 first cycle of a run of cycles whose gate time lies in an open scheduled
-window), provided that in the cycle before, the egress is idle, no earlier
-frame of its queues is pending, ``EGRESS_EN`` is set and the start check
-passes. For a frame reserved while its gate is open and its egress idle, the
-first beat therefore comes exactly 11 cycles after its first ingress beat,
-whatever the arrival phase.
+window), provided that no earlier frame of its queues is pending,
+``EGRESS_EN`` is set and the start check passes. In other words, the first
+beat comes in the first cycle s at or after max(R + 10, E + 8) for which the
+scheduled gate is open in all of cycles s - 8 to s - 1. When the gate closes
+after R or E but before s, the frame waits for the next open window and starts
+in its eighth cycle (g + 8 with the new g) or later by the same rule. For a
+frame reserved while its gate is open and after the frame before it has ended
+(E at most R + 2), the first beat therefore comes exactly 11 cycles after its
+first ingress beat, whatever the arrival phase.
+
+The 8 cycles after E cover a header and first word read from nothing, which
+the egress needs when it puts back a best-effort frame that it had read ahead
+of the scheduled frame. A frame that waited behind a busy egress therefore
+starts at the same cycle whatever the egress had read ahead.
 
 The start check protects the egress from overtaking a slow writer. It passes
 when the frame is complete or when at decision age a (cycles since R + 1) the
@@ -955,12 +965,20 @@ after reset and changes only in cycles y with a valid gate time:
 * in a cycle whose gate time comes from a step and whose previous cycle had a
   valid gate time, F becomes Tg(y) + max(0, F - Tg(y - 1)), plus W(L) when
   ``tx_start_i`` is valid,
-* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L).
+* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L),
+* in every such cycle F is then limited to Tg(y) + R(y + 1) + 17 ns.
 
 R(y) is the wire time left at the start of cycle y, a multiple of 1/8 ns. R is
 0 after reset, and in every cycle y, R(y + 1) = max(0, R(y) + W(L) - 15.625 ns),
 with W(L) counted when ``tx_start_i`` is valid. R does not depend on the time
 input, so a step leaves it unchanged.
+
+The limit on F matters only while the time input runs slow. Every start adds
+W(L) to F, and over a long run of back-to-back frames the gate time advances
+by less than W(L) per frame, so without the limit F would run ahead of the
+wire by a fraction of the whole run. At the nominal rate the limit is not
+reached. Under the limit F never exceeds the third term of the judgement
+below, so it never decides a query.
 
 The egress starts a cut-through frame with L set to its reserved length in
 bytes, 4 x (rsv_words - 1), because its final length is not known yet. When
@@ -1058,8 +1076,7 @@ The terms of the judgement give that bound:
   for any length), the fraction of the time input (1 ns), the cycle in which
   the MAC may take the first beat after the wire has become free (15.63 ns),
   rounding and 11 ns to spare,
-* F keeps the nominal count in gate time, so no frame is admitted that the
-  nominal count alone would refuse.
+* F, held to the line-rate count, adds nothing to the bound.
 
 Beyond the range the same rule applies. With the time input running fast by a
 fraction e, a frame can then end after X by up to
