@@ -714,8 +714,9 @@ The checker was run in the ring tests ``ring_order``, ``ring_desc``,
 and every test passed with the checker silent. A first version fired
 ``RingReadBeforeClear`` in each of the four tests it was run in, because it did not count the read of
 the last word, which reaches its bank in the cycle of the clear. The lending
-conditions of ``GrantOutsideRing`` and ``RingBankOnlyRing`` were added later
-and have not been simulated. No fault has been planted against this checker.
+conditions of ``GrantOutsideRing`` and ``RingBankOnlyRing`` were added later.
+Planted faults for every assertion of this checker are rows of the table
+below.
 
 Top-level checker
 -----------------
@@ -742,11 +743,12 @@ port's best-effort queue, unless it reads a ring bank whose segment no queue
 holds. A grant must name a segment that no queue holds. A segment must be
 released by its holder with every written word read, except a segment that
 held a frame dropped as too long, whose data words the egress skips unread.
-The checker takes the highest accepted destination of a multicast frame as
-the destination of its writes, because a ring frame cannot be told from a
-unicast frame at these signals. A ring write into a segment lent to that
-queue is therefore not caught by ``WriteOwnSegment``, and only
-``WriteOnFreeWord`` catches it, when it lands on an unread word.
+A ring frame is told from a unicast frame by the ring reservation position,
+which moves in the cycle of the ring frame's answer, as ``mtm_ring_checker``
+learns its ring writers. The writes of a ring frame must go to ring banks
+that no queue holds, and the pool writes of a unicast frame to a segment held
+by its destination's queue. A ring write into a segment lent to any queue,
+one of the frame's destinations included, fires ``WriteOwnSegment``.
 
 The reserve writes a multicast reference into each destination's best-effort
 queue through a writer of its own. The reference properties check these
@@ -767,17 +769,23 @@ Planted checker faults
 ``make checker-faults`` shows that each assertion can fire. Each row of
 ``checker_faults.txt`` names one line of the RTL, the line that replaces it,
 an assertion and a small-build top-level test. The rows are deliberate test
-bugs and never part of the product. The target copies the RTL and testbench
+bugs and never part of the product. Six rows of the ring checker plant their
+line in ``mtm_core_bind.sv`` instead, in the connection of one checker input
+(the words of a ring allocation, the next descriptor index or the read
+commands). These show that the assertion compares what it is given, but not
+that a fault of the RTL reaches it. The target copies the RTL and testbench
 once and plants every row's line in the copy behind a select, so that the
 copy holds the old line and each planted line of that place, and row k is
 active only with the plusarg ``+fault_row=k`` (k counts the rows of the table
 from 1). A continuous assignment or an if condition selects between
-right-hand sides or conditions, and a statement between whole statements.
+right-hand sides or conditions, a port connection between values, and a
+statement between whole statements.
 Without the plusarg no row is active. The copy is built once with the options
 of ``dv/run_tests.py``, with the generated C++ compiled without optimization.
 Each test of the rows is run first without a fault and must pass with every
 assertion silent. Each row then runs its test with its row selected, and
-passes when the test prints the named assertion of ``u_core_checker``. The
+passes when the test prints the named assertion of ``u_core_checker`` or
+``u_ring_checker``. The
 runs raise the Verilator and testbench error limits, so that every assertion
 of the failing cycle is printed. ``CHECKER_FAULTS`` runs the named rows in
 the order given, ``CHECKER_PARALLEL=2`` runs two tests at a time, and

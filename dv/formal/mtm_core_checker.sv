@@ -59,6 +59,8 @@ module mtm_core_checker
   port_t [NumPoolSegs-1:0] seg_owner_q;
   logic [NumPoolSegs-1:0] seg_dropped_q;
   port_t [NumPorts-1:0] be_dest_q;
+  logic [NumPorts-1:0] be_ring_q;
+  ring_vpos_t ring_rsv_q;
   ring_vpos_t ring_release_q;
   ring_vpos_t ring_release;
 
@@ -100,6 +102,8 @@ module mtm_core_checker
       seg_owner_q <= '0;
       seg_dropped_q <= '0;
       be_dest_q <= '0;
+      be_ring_q <= '0;
+      ring_rsv_q <= '0;
       ring_release_q <= '0;
     end else begin
       // release by position
@@ -142,8 +146,12 @@ module mtm_core_checker
         seg_dropped_q[pool_free_seg_i] <= 1'b0;
       end
 
+      // A ring frame is answered in the cycle in which the ring reservation position moves, so
+      // its writes belong to the ring and to none of its destinations.
+      ring_rsv_q <= ring_rsv_i;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         if (be_rsv_rsp_i[p].valid && be_rsv_rsp_i[p].status == RsvOk) begin
+          be_ring_q[p] <= ring_rsv_i != ring_rsv_q;
           for (int unsigned d = 0; d < NumPorts; d++) begin
             if (be_rsv_rsp_i[p].accepted[d]) begin
               be_dest_q[p] <= port_t'(d);
@@ -199,13 +207,14 @@ module mtm_core_checker
     `MTM_ASSERT(WriteOwnClassBank,
                 wr_cmd_i[p].en && !pool_bank(wr_cmd_i[p].bank) |->
                 bank_of_class(wr_cmd_i[p].bank, wr_req_i[p].cls))
-    // A held segment belongs to its holder, lent ring segments included, and a ring bank that no
-    // queue holds takes best-effort ring frames of any port.
+    // A held segment belongs to its holder, lent ring segments included, and ring frames go to
+    // ring banks that no queue holds.
     `MTM_ASSERT(WriteOwnSegment,
                 wr_cmd_i[p].en && pool_bank(wr_cmd_i[p].bank) |->
-                wr_req_i[p].cls == ClassBestEffort && (seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] ?
-                (seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p]) :
-                ring_bank(wr_cmd_i[p].bank)))
+                wr_req_i[p].cls == ClassBestEffort && (be_ring_q[p] ?
+                (ring_bank(wr_cmd_i[p].bank) && !seg_held_q[seg_of_bank(wr_cmd_i[p].bank)]) :
+                (seg_held_q[seg_of_bank(wr_cmd_i[p].bank)] &&
+                 seg_owner_q[seg_of_bank(wr_cmd_i[p].bank)] == be_dest_q[p])))
     `MTM_ASSERT(ReadOwnSegment,
                 rd_cmd_i[p].en && pool_bank(rd_cmd_i[p].bank) &&
                 (seg_held_q[seg_of_bank(rd_cmd_i[p].bank)] || !ring_bank(rd_cmd_i[p].bank)) |->

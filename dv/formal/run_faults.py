@@ -121,7 +121,7 @@ def verilate(work, build, log, jobs, reuse=None):
     return obj / "sim" if result.returncode == 0 else None
 
 
-CHECKER_LINE = re.compile(r"assertion (\w+) failed in (\S*u_core_checker\S*)")
+CHECKER_LINE = re.compile(r"assertion (\w+) failed in (\S*u_(?:core|ring)_checker\S*)")
 ANY_LINE = re.compile(r"assertion (\w+) failed in (\S+)")
 
 
@@ -214,7 +214,8 @@ def switched_text(old, planted):
 
     planted holds (row number, new line) pairs. A continuous assignment and an if condition
     select between right-hand sides or conditions, a statement between whole statements, a
-    struct field between values, and anything else is taken as an expression.
+    struct field or a port connection between values, and anything else is taken as an
+    expression.
     """
     def select(number):
         return f"mtm_fault_pkg::row == 32'd{number}"
@@ -234,6 +235,15 @@ def switched_text(old, planted):
     if old.endswith(";"):
         arms = "".join(f"if ({select(n)}) begin {new} end else " for n, new in planted)
         return f"{arms}begin {old} end"
+    port = re.fullmatch(r"(\.\w+\s*)\((.*)\)(,?)", old)
+    if port:
+        pattern = re.compile(rf"{re.escape(port.group(1))}\((.*)\){re.escape(port.group(3))}")
+        values = [pattern.fullmatch(new) for _, new in planted]
+        if not all(values):
+            return None
+        arms = "".join(f"({select(n)}) ? ({value.group(1)}) : "
+                       for (n, _), value in zip(planted, values))
+        return f"{port.group(1)}({arms}({port.group(2)})){port.group(3)}"
     field = re.fullmatch(r"(\w+): (.*),", old)
     if field:
         head = f"{field.group(1)}: "
