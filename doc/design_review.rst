@@ -548,9 +548,8 @@ sees the 32 segments of a ring that is off.
        only for the segments already lent. The specification states the
        refusal and its bound.
      - Fixed (Ring banks). Pool unit test (lending stopped by a refused ring
-       frame). Top-level test ``ring_lend`` checks the stop; it passes on the
-       large build, and ``ring_lend.small`` fails on a loose bound of the
-       reference model (known issues).
+       frame). Top-level test ``ring_lend`` checks the stop on the large and
+       small builds.
    * - 39
      - ``EGRESS_EN`` bit 9 is cleared while unicast traffic to port 9
        continues. Its best-effort queue reads nothing, stays above its
@@ -571,7 +570,7 @@ sees the 32 segments of a ring that is off.
        specification states it.
      - Fixed (Ring banks). Reserve unit test (no claimed segment for a queue
        whose egress is disabled). Top-level test ``ring_lend`` checks it on
-       the large build.
+       the large and small builds.
    * - 40
      - The specification read with the plan gives two outcomes in four
        places. With R = N, the ring empty and segment 31 lent, a

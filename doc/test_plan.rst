@@ -110,6 +110,15 @@ Top-level tests
        completes, the start in W + 1 reached, and with a fixed start delay
        the turn between held and started at exactly the decision cycle,
        large and small builds
+   * - ``regs_meet_mc_egress``
+     - an EGRESS_EN write swept across the decision of a multicast frame to
+       two ports, once clearing and once setting the bit of one destination.
+       The decision cycle y is placed from the first frame_in read that
+       includes the frame, in three phases of back-to-back reads. A write
+       with its access phase up to y - 1 decides the destination (dropped and
+       counted in mc_drop after a clear, accepted after a set), a later one
+       does not, and an accepted destination disabled after y is sent once it
+       is enabled again, large and small builds
    * - ``regs_clear_runt``
      - a runt clear swept across the tlast t of a best-effort runt with the
        counter above 0: 1 with the access phase up to t + 1, 0 from t + 2
@@ -251,6 +260,18 @@ Top-level tests
        (ring_drop) and stops the lending, so the spare queue is refused a
        claimed segment again, and a multicast frame is stored again once the
        holder has drained
+   * - ``ring_readahead``
+     - a multicast frame of 18 data words to two ports whose MACs hold its
+       first beat keeps RING_STATUS.EMPTY at 0, because an egress reads at
+       most 17 data words beyond the last beat its MAC has taken, and a frame
+       of 17 data words is reported, large and small builds
+   * - ``ring_ack_order``
+     - two rounds of four multicast frames to one pair of ports. The first
+       frame of a round ends two cycles ahead of the others and is
+       acknowledged alone, the others wait behind its pending references and
+       must be acknowledged in round-robin order from the port after it, so
+       both destinations send the frames of ports 3, 0, 1, 2 and then of
+       ports 1, 2, 4, 0, large and small builds
    * - ``ring_review5``
      - design review case 5: two broadcast sources and long unicast frames to
        one destination, no staging_full and every port reserving in each
@@ -274,17 +295,25 @@ its behaviour.
    * - INGRESS_EN
      - ``regs_meet_enable``, ``counters_ring``
    * - EGRESS_EN
-     - ``regs_meet_egress``, ``regs_traffic``, ``counters_ring``,
+     - ``regs_meet_egress``, ``regs_meet_mc_egress``, ``regs_traffic``, ``counters_ring``,
        ``reset_regs``
    * - POOL_CFG
      - ``pool_regs``, ``counters_pool``, ``pool_threshold``
    * - POOL_STATUS, POOL_WATERMARK
      - ``regs_traffic``, ``counters_pool``, ``reset_regs``, ``counters_ring``
    * - RING_CFG
-     - ``ring_size``, ``regs_ring_meet``, ``reset_ring``
+     - ``ring_size``, ``regs_ring_meet``, ``reset_ring``. The reference model
+       predicts the answer of every RING_CFG write of another size from the
+       Ring size rules where its decision windows place the descriptors and
+       segments in use, and checks the rest at the end of the test against
+       the copies sent. A write with a partial ``pstrb_i`` must be refused
+       without wait states (``registers``).
    * - RING_STATUS
      - ``regs_ring_status``, ``ring_size``, ``counters_ring``, ``reset_ring``.
-       Every RING_STATUS read in every test fails on CHANGE without EMPTY.
+       Every RING_STATUS read in every test fails on CHANGE without EMPTY,
+       on EMPTY or CHANGE at 0 or LENT at 1 where the model knows that no
+       descriptor is in use and no segment held, and, at the end of the test,
+       on EMPTY at 1 in a cycle in which a descriptor was in use.
    * - RING_WATERMARK, DESC_WATERMARK
      - ``counters_ring``, ``regs_ring_marks``, ``ring_desc``, ``reset_ring``
    * - STREAM
@@ -352,10 +381,15 @@ The cycle of a reservation is not seen at the ports, so each frame gets a
 decision window. It opens in the cycle after the last ingress beat and closes
 4N + 32 cycles after the port's earlier frames could have been copied out at
 half a word a cycle. The release position lies between the end of the last frame
-whose last beat was taken 8 cycles earlier and the end of the frame after
-the one on the port. A disabled egress is taken to read nothing past the
-header of its head frame. The model tries every release position, pool
-setting and free-segment count that the window allows. A frame is placed for
+whose last beat was taken 8 cycles earlier and the header of the first frame
+not yet presented. The frame that its egress presents counts as passed only
+when its data words are at most 17 more than the beats its MAC has taken,
+the read-ahead bound of a stalled MAC. A lent segment counts as free for a
+queue whose ``EGRESS_EN`` bit is set in every cycle of the window, as not free
+where the bit is clear in every cycle, and as either otherwise. A queue whose frames are not all
+decided for certain holds at most the segments it held before and one for
+each later frame that may have taken one. The model tries every release
+position, pool setting and free-segment count that the window allows. A frame is placed for
 certain, dropped for certain with its cause, or free, and a free decision
 leaves its queue unknown until the queue has drained. Frames of two ports
 whose windows meet make their queue unknown as well.

@@ -751,6 +751,8 @@ package mtm_tb_pkg;
   // copied out at two words in three cycles, plus a full round of the reservation pipeline.
   localparam int ReleaseSlack = 8;
   localparam int IdleSlack = 32;
+  // data words an egress may read beyond the last beat its MAC has taken
+  localparam int ReadAheadWords = 17;
   localparam int DecideSlack = 4 * NumPorts + 32;
 
   // placement outcomes, one bit each
@@ -815,6 +817,7 @@ package mtm_tb_pkg;
     mtm_pool_frame unresolved[$];
     longint last_end;
     int refs_open;
+    int grants_unknown;
 
     function new(int index);
       this.index = index;
@@ -833,6 +836,7 @@ package mtm_tb_pkg;
       segs.delete();
       frames.delete();
       unresolved.delete();
+      grants_unknown = 0;
     endfunction
 
     function void forget();
@@ -849,18 +853,20 @@ package mtm_tb_pkg;
       return rsv;
     endfunction
 
-    // The egress may have read the frame after the one it presents, and an enabled idle egress
-    // its head frame. A disabled egress is taken to read nothing past the header of its head
-    // frame. A deeper read-ahead is not bounded by the rules and would make this bound too low.
-    function int release_high(bit presenting, bit enabled);
+    // The release position passes a frame once its first beat is presented and its last read
+    // issued, so it stops at the header of the first frame not yet presented. The frame presented
+    // is passed only if its egress can have read every data word of it, at most ReadAheadWords
+    // beyond the beats its MAC has taken.
+    function int release_high(bit presenting, int taken);
       bit skip = presenting;
       foreach (frames[i]) begin
         if (frames[i].end_cycle >= 0) continue;
         if (skip) begin
           skip = 0;
+          if (frames[i].words - 1 > taken + ReadAheadWords) return frames[i].vpos;
           continue;
         end
-        return (presenting || enabled) ? frames[i].vpos + frames[i].words : frames[i].vpos;
+        return frames[i].vpos;
       end
       return rsv;
     endfunction
@@ -902,27 +908,34 @@ package mtm_tb_pkg;
       segs.delete();
     endfunction
 
+    // An unknown queue holds at most the segments it held when it was forgotten and one for each
+    // later frame that may have been granted one. A delivered frame does not count as released,
+    // because its segment stays held until a later frame sets the continuation.
     function int held_max(longint t);
       int bound;
       if (!known) begin
         if (unresolved.size() == 0 && refs_open == 0 && last_end + IdleSlack <= t) return 0;
         bound = unresolved.size() + 2;
+        if (segs.size() + grants_unknown < bound) bound = segs.size() + grants_unknown;
         return (bound > PoolSegs) ? PoolSegs : bound;
       end
       if (idle_certain(t)) return 0;
       return held(release_low(t));
     endfunction
 
-    function int held_min(bit presenting, bit enabled);
+    function int held_min(bit presenting, int taken);
       int r;
       if (!known) return 0;
-      r = release_high(presenting, enabled);
+      r = release_high(presenting, taken);
       return (r >= rsv) ? 0 : held(r);
     endfunction
 
     // segments, records and frames that every later decision sees released
     function void prune(longint t);
-      int r = release_low(t);
+      int r;
+      // the segments of a forgotten queue bound what it holds, see held_max
+      if (!known) return;
+      r = release_low(t);
       while (frames.size() > 0 && frames[0].end_cycle >= 0 &&
              frames[0].end_cycle + ReleaseSlack + IdleSlack < t && frames[0].vpos + frames[0].words <= r)
         void'(frames.pop_front());
@@ -986,9 +999,14 @@ package mtm_tb_pkg;
     mtm_pool_frame recent[$];
     longint port_free[NumPorts];
     bit presenting[NumPorts];
+    int taken[NumPorts];
     logic [NumPorts-1:0] egress_en;
     longint quiet_since[NumPorts];
     longint now;
+
+    // EGRESS_EN values, each in force from its cycle on
+    longint en_time[$];
+    logic [NumPorts-1:0] en_value[$];
 
     // POOL_CFG values, each from its cycle on
     longint cfg_time[$];
@@ -1038,9 +1056,14 @@ package mtm_tb_pkg;
       foreach (port_free[p]) begin
         port_free[p]  = 0;
         presenting[p] = 0;
+        taken[p] = 0;
         quiet_since[p] = 0;
       end
       egress_en = '1;
+      en_time.delete();
+      en_value.delete();
+      en_time.push_back(-1000000);
+      en_value.push_back('1);
       ring_time.delete();
       ring_avail.delete();
       mc_from.delete();
@@ -1083,6 +1106,17 @@ package mtm_tb_pkg;
 
     function void clear_counts();
       enabled_since_clear = 0;
+    endfunction
+
+    // bit d of EGRESS_EN in every cycle from first to last
+    function bit egress_bit_always(int d, bit value, longint first, longint last);
+      longint to;
+      foreach (en_time[i]) begin
+        to = (i + 1 < en_time.size()) ? en_time[i+1] - 1 : last;
+        if (en_time[i] > last || to < first) continue;
+        if (en_value[i][d] != value) return 0;
+      end
+      return 1;
     endfunction
 
     // the ring claims the highest segments, which detours never get
@@ -1142,10 +1176,13 @@ package mtm_tb_pkg;
       longint to;
       bit blocked_low;
       bit blocked_high;
-      bit disabled;
-      disabled = queue >= 0 && !egress_en[queue];
-      blocked_low = disabled || ring_busy(first, last) || stop_possible(first, last);
-      blocked_high = disabled || ring_held || lend_stopped;
+      bit disabled_any;
+      bit disabled_all;
+      // the decision uses the EGRESS_EN value in force in its cycle
+      disabled_any = queue >= 0 && !egress_bit_always(queue, 1'b1, first, last);
+      disabled_all = queue >= 0 && egress_bit_always(queue, 1'b0, first, last);
+      blocked_low = disabled_any || ring_busy(first, last) || stop_possible(first, last);
+      blocked_high = disabled_all || ring_held || lend_stopped;
       low  = PoolSegs;
       high = 0;
       foreach (ring_time[i]) begin
@@ -1223,10 +1260,17 @@ package mtm_tb_pkg;
       return want ? (1 << DropPoolFull) : (1 << DropBeFull);
     endfunction
 
-    function void tick(longint now, bit presenting[NumPorts], logic [NumPorts-1:0] egress_en);
+    function void tick(longint now, bit presenting[NumPorts], int taken[NumPorts],
+                       logic [NumPorts-1:0] egress_en);
       this.now = now;
       this.presenting = presenting;
+      this.taken = taken;
       this.egress_en = egress_en;
+      // a write seen at its access phase is in force from the next cycle
+      if (en_value[en_value.size()-1] != egress_en) begin
+        en_time.push_back(now + 1);
+        en_value.push_back(egress_en);
+      end
       foreach (quiet_since[p]) if (presenting[p] || !egress_en[p]) quiet_since[p] = now;
       while (staged.size() > 0 && staged[0].deadline < now) process(staged.pop_front());
       if (now % 256 == 0) foreach (queues[q]) infer_drops(queues[q]);
@@ -1291,6 +1335,7 @@ package mtm_tb_pkg;
         q.forget();
         if (f.end_cycle < 0) q.unresolved.push_back(f);
         f.outcomes = PlaceMask | DropMask;
+        q.grants_unknown++;
         grants_possible++;
         undecided++;
         return;
@@ -1299,14 +1344,14 @@ package mtm_tb_pkg;
       // release and pool bounds over the window
       if (q.idle_certain(f.ready)) q.idle_return();
       r_low = q.release_low(f.ready);
-      r_high = q.release_high(presenting[f.queue], egress_en[f.queue]);
+      r_high = q.release_high(presenting[f.queue], taken[f.queue]);
       idle_maybe = q.in_pool && r_high >= q.rsv;
       others_max = 0;
       others_min = 0;
       foreach (queues[k]) begin
         if (k == f.queue) continue;
         others_max += queues[k].held_max(f.ready);
-        others_min += queues[k].held_min(presenting[k], egress_en[k]);
+        others_min += queues[k].held_min(presenting[k], taken[k]);
       end
       pending = 0;
       foreach (staged[i]) begin
@@ -1374,6 +1419,7 @@ package mtm_tb_pkg;
         q.forget();
         // a short frame can leave before its window closes
         if (f.end_cycle < 0) q.unresolved.push_back(f);
+        if ((outcomes & ((1 << PlaceDetour) | (1 << PlaceContinue))) != 0) q.grants_unknown++;
         free_outcome++;
       end
     endfunction
@@ -1428,7 +1474,7 @@ package mtm_tb_pkg;
       int avail_high;
       avail_range(t - 4, t, -1, avail_low, avail_high);
       foreach (queues[q]) begin
-        low += queues[q].held_min(presenting[q], egress_en[q]);
+        low += queues[q].held_min(presenting[q], taken[q]);
         high += queues[q].held_max(t - 2 - IdleSlack);
       end
       foreach (recent[i])
@@ -1492,6 +1538,15 @@ package mtm_tb_pkg;
     portmap_t mc_skip[int unsigned];
     bit mc_loss_allowed;
 
+    // RING_CFG size writes and RING_STATUS reads, by the cycle they were decided or sampled in,
+    // checked again at the end of the test against the frames then known to hold a descriptor
+    longint ring_answer_cycle[$];
+    bit ring_answer_taken[$];
+    int ring_answer_from[$];
+    longint ring_empty_cycle[$];
+    int ring_exact;
+    int ring_free;
+
     // multicast copies in the order each egress sent them
     mtm_mc_frame mc_order[NumPorts][$];
     int mc_pos[longint];
@@ -1542,6 +1597,116 @@ package mtm_tb_pkg;
       mc_pos.delete();
       merge_pairs = 0;
       foreach (last_round[p]) last_round[p] = -1;
+    endfunction
+
+    // No multicast frame can hold a descriptor in cycle t. A frame is decided three cycles after
+    // its last beat at the earliest, and its descriptor is free a few cycles after the last beat
+    // of its last copy. A copy that is neither sent nor known to be dropped keeps it in doubt.
+    function bit desc_free_certain(longint t);
+      foreach (mc_all[i]) begin
+        if (mc_all[i].busy_index < 0 || mc_all[i].last_cycle + 3 >= t) continue;
+        if ((mc_all[i].resolved | mc_all[i].skipped) != mc_all[i].dest) return 0;
+        if (mc_all[i].busy_end + ReleaseSlack >= t) return 0;
+      end
+      return 1;
+    endfunction
+
+    // A descriptor is in use in cycle t when a copy of its frame was presented by cycle t, so
+    // the frame was decided before, and another copy was first presented after t, so that
+    // destination clears its bit after t + 1.
+    function bit desc_used_certain(longint t);
+      longint first;
+      longint last;
+      foreach (mc_all[i]) begin
+        first = -1;
+        last  = -1;
+        foreach (mc_all[i].copies[d]) begin
+          if (mc_all[i].copies[d] == null || !mc_all[i].copies[d].delivered) continue;
+          if (first < 0 || mc_all[i].copies[d].first_valid < first)
+            first = mc_all[i].copies[d].first_valid;
+          if (mc_all[i].copies[d].first_valid > last) last = mc_all[i].copies[d].first_valid;
+        end
+        if (first >= 0 && first <= t && last > t) return 1;
+      end
+      return 0;
+    endfunction
+
+    // pool segments that queues may hold in cycle t, frames still in their windows included
+    function int segs_held_max(longint t);
+      int high = 0;
+      foreach (pool.queues[q]) high += pool.queues[q].held_max(t);
+      foreach (pool.staged[i]) if (pool.staged[i].ready <= t) high++;
+      return high;
+    endfunction
+
+    function int segs_held_min();
+      int low = 0;
+      foreach (pool.queues[q]) low += pool.queues[q].held_min(pool.presenting[q], pool.taken[q]);
+      return low;
+    endfunction
+
+    // A RING_CFG write of another size decided in cycle y is taken when no descriptor is in use
+    // and no queue holds a segment that only the new size claims. Segments are granted lowest
+    // first but released in any order, so a held segment is placed only by counting.
+    function void ring_size_answer(longint y, int size, bit refused);
+      int keep_segs = PoolSegs - ring_banks_of(size) / FixedBanks;
+      int ring_segs = ring_banks_of(ring_size) / FixedBanks;
+      bit grows = ring_banks_of(size) > ring_banks_of(ring_size);
+      bit must_take;
+      bit must_refuse;
+      must_take = desc_free_certain(y) && (!grows || segs_held_max(y) == 0);
+      must_refuse = grows && segs_held_min() > keep_segs + ring_segs;
+      if (must_take && refused)
+        mtm_log::error($sformatf("RING_CFG SIZE %0d refused in cycle %0d with no descriptor in use and no segment of the new size held",
+                                 size, y));
+      if (must_refuse && !refused)
+        mtm_log::error($sformatf("RING_CFG SIZE %0d taken in cycle %0d while queues hold more segments than lie outside the new ring",
+                                 size, y));
+      if (must_take || must_refuse) ring_exact++;
+      else begin
+        ring_answer_cycle.push_back(y);
+        ring_answer_taken.push_back(!refused);
+        ring_answer_from.push_back(ring_size);
+      end
+    endfunction
+
+    // RING_STATUS of cycle t: EMPTY, CHANGE and LENT where the model is certain of them
+    function void ring_status_value(longint t, word_t value);
+      bit free = desc_free_certain(t);
+      bit unheld = segs_held_max(t) == 0;
+      if (free && !value[3])
+        mtm_log::error($sformatf("RING_STATUS %08x of cycle %0d: EMPTY 0 with no descriptor in use", value, t));
+      if (free && unheld && !value[2])
+        mtm_log::error($sformatf("RING_STATUS %08x of cycle %0d: CHANGE 0 with no descriptor in use and no segment held",
+                                 value, t));
+      if (unheld && value[4])
+        mtm_log::error($sformatf("RING_STATUS %08x of cycle %0d: LENT 1 with no segment held", value, t));
+      if (value[3]) ring_empty_cycle.push_back(t);
+    endfunction
+
+    // the answers left open, against the copies sent since
+    function void check_ring_answers();
+      foreach (ring_answer_cycle[i]) begin
+        if (ring_answer_taken[i] && desc_used_certain(ring_answer_cycle[i])) begin
+          mtm_log::error($sformatf("RING_CFG write taken in cycle %0d (SIZE %0d before) while a descriptor was in use",
+                                   ring_answer_cycle[i], ring_answer_from[i]));
+          ring_exact++;
+        end else if (!ring_answer_taken[i] && desc_used_certain(ring_answer_cycle[i])) begin
+          ring_exact++;
+        end else begin
+          ring_free++;
+        end
+      end
+      foreach (ring_empty_cycle[i])
+      if (desc_used_certain(ring_empty_cycle[i]))
+        mtm_log::error($sformatf("RING_STATUS.EMPTY 1 in cycle %0d while a descriptor was in use",
+                                 ring_empty_cycle[i]));
+      ring_answer_cycle.delete();
+      ring_answer_taken.delete();
+      ring_answer_from.delete();
+      ring_empty_cycle.delete();
+      $display("ring size answers: %0d predicted, %0d left open by the decision windows", ring_exact,
+               ring_free);
     endfunction
 
     function void set_ring_size(int size, longint t);
@@ -1936,6 +2101,10 @@ package mtm_tb_pkg;
       if (e.cls && e.ingress_error) errored_sched_out[e.dst]++;
       e.data.delete();
       if (e.mc != null) begin
+        // the decision lies between three cycles after the last beat and the copy's first beat
+        if (pool.egress_bit_always(e.dst, 1'b0, e.mc.last_cycle + 3, frame.first_valid - 2))
+          mtm_log::error($sformatf("%0s was sent, its egress was disabled in every cycle in which the frame can have been decided",
+                                   e.describe()));
         pool.stop_close(e.mc.last_cycle, frame.end_cycle);
         mc_pos[copy_key(e.id, e.dst)] = mc_order[e.dst].size();
         mc_order[e.dst].push_back(e.mc);
@@ -2360,6 +2529,7 @@ package mtm_tb_pkg;
       bit reset_now;
       bit launch;
       bit presenting[NumPorts];
+      int taken[NumPorts];
 
       mtm_log::now = now;
       if (now > cycle_limit) $fatal(1, "watchdog: cycle limit %0d reached", cycle_limit);
@@ -2434,9 +2604,11 @@ package mtm_tb_pkg;
 
         txn = apb.sample(pready, prdata, pslverr);
         if (txn != null) register_access(txn);
-        for (int p = 0; p < NumPorts; p++)
+        for (int p = 0; p < NumPorts; p++) begin
           presenting[p] = egress[p].busy || egress[p].first_valid >= 0 || m_tvalid[p];
-        model.pool.tick(now, presenting, model.egress_en);
+          taken[p] = (egress[p].current != null) ? egress[p].current.words.size() : 0;
+        end
+        model.pool.tick(now, presenting, taken, model.egress_en);
       end
 
       // next cycle, the last one in reset may launch a beat on every port and an APB access
@@ -2511,22 +2683,25 @@ package mtm_tb_pkg;
         compare = 1;
         mask = 32'h0000_0003;
         if (txn.write && txn.wdata[1:0] == 2'd3) expect_error = 1;
+        // the answer comes in the cycle after the decision, a refusal from another size only
         if (txn.write && !expect_error) begin
           max_waits = 3;
           if (txn.waits == 0)
             mtm_log::error("RING_CFG write answered without waiting for the reservation pipeline");
-          if (int'(txn.wdata[1:0]) == model.ring_size || !txn.slverr) expect_error = 0;
-          else expect_error = 1;
+          if (int'(txn.wdata[1:0]) != model.ring_size) begin
+            model.ring_size_answer(now - 1, int'(txn.wdata[1:0]), txn.slverr);
+            expect_error = txn.slverr;
+          end
           if (!txn.slverr) model.set_ring_size(int'(txn.wdata[1:0]), now);
         end
-        if (txn.write && txn.strb != 4'hF) max_waits = 3;
         expect_data = word_t'(model.ring_size);
       end else if (addr == RegRingStatus) begin
         if (txn.write) expect_error = 1;
         compare = 1;
-        // CHANGE, EMPTY and LENT depend on timing the model does not follow
+        // CHANGE, EMPTY and LENT are checked where the windows of the model decide them
         mask = 32'hFFFF_FFE3;
         expect_data = word_t'(model.ring_size);
+        if (!txn.write && !txn.slverr) model.ring_status_value(now - 2, txn.rdata);
         // CHANGE needs every descriptor free, which is EMPTY
         if (!txn.write && !txn.slverr && txn.rdata[2] && !txn.rdata[3])
           mtm_log::error($sformatf("RING_STATUS %08x: CHANGE set while EMPTY is clear", txn.rdata));

@@ -1614,6 +1614,128 @@
     check_counters();
   endtask
 
+  // An EGRESS_EN write swept across the decision of a multicast frame to two ports. The decision
+  // in cycle y uses the value in force in y, so a write whose access phase is in y - 1 or earlier
+  // decides the destination and a later one does not. The frame_in counter includes the frame
+  // in a read set up in y + 2 or later, which places y in calibration runs of back-to-back reads
+  // at three phases. One sweep clears the bit of a destination, which when accepted keeps its
+  // reference until it is enabled again. The other sets the bit of a disabled destination, which
+  // is dropped and counted (mc_drop) unless the write was in force first.
+  task automatic test_regs_meet_mc_egress();
+    int src = 1;
+    int keep = 2;
+    int dest = 3;
+    portmap_t pair = port_bit(keep) | port_bit(dest);
+    int low = -1000;
+    int high = 1000;
+    int found;
+    int lead;
+    int distance;
+    int drops;
+    int now_drops;
+    int turn[2][int];
+    int last_in[2];
+    int first_out[2];
+    bit accepted;
+    longint start;
+    longint first;
+    longint written;
+    int send_gap;
+    word_t base;
+    mtm_frame frame;
+    mtm_apb_txn last;
+    mtm_apb_txn txn;
+
+    map_build();
+    env.model.no_loss = 1;
+
+    // decision cycle after the last ingress beat
+    for (int phase = 0; phase < 3; phase++) begin
+      reg_read(ing_addr(src, CntFrameIn), base);
+      watch_clear();
+      seen_on = 1;
+      start = env.now;
+      frame = send(src, pair, 1'b0, 0, MapMinLength);
+      mc_must_deliver(frame);
+      wait_cycles(phase);
+      for (int k = 0; k < 90; k++) last = queue_access(1'b0, ing_addr(src, CntFrameIn), '0);
+      while (!last.done) @(posedge clk);
+      seen_on = 0;
+      drain(1000);
+      found = -1;
+      foreach (seen_data[k]) if (found < 0 && seen_data[k] != base) found = k;
+      if (found <= 0 || seen_in_last[src].size() != 1 || seen_setup.size() != seen_data.size()) begin
+        mtm_log::error($sformatf("multicast EGRESS_EN calibration %0d: frame or counter change not seen",
+                                 phase));
+        continue;
+      end
+      first = seen_in_last[src][0];
+      send_gap = int'(first - start);
+      if (int'(seen_setup[found-1] - 1 - first) > low) low = int'(seen_setup[found-1] - 1 - first);
+      if (int'(seen_setup[found] - 2 - first) < high) high = int'(seen_setup[found] - 2 - first);
+    end
+    $display("multicast decision %0d to %0d cycles after the last ingress beat", low, high);
+    if (low != high)
+      mtm_log::error("multicast EGRESS_EN calibration: the decision cycle is not placed exactly");
+    // the sweep checks the copy to dest itself
+    env.model.mc_loss_allowed = 1;
+
+    // kind 0 clears the bit of dest, kind 1 sets it
+    for (int kind = 0; kind < 2; kind++) begin
+      last_in[kind] = -1000;
+      first_out[kind] = 1000;
+      for (int run = 0; run < 16; run++) begin
+        lead = send_gap + low - 9 + run;
+        reg_write(MapEgressEn, (kind == 0) ? MapPortMask : MapPortMask & ~word_t'(port_bit(dest)));
+        read_counter(1'b1, dest, CntMcDrop, drops);
+        watch_clear();
+        seen_on = 1;
+        frame = send(src, pair, 1'b0, 0, MapMinLength);
+        mc_expect(frame, port_bit(keep), '0);
+        wait_cycles(lead);
+        txn = queue_access(1'b1, MapEgressEn,
+                           (kind == 0) ? MapPortMask & ~word_t'(port_bit(dest)) : MapPortMask);
+        while (!txn.done) @(posedge clk);
+        wait_ingress_idle();
+        wait_cycles(40);
+        seen_on = 0;
+        written = -1;
+        foreach (seen_setup[k]) if (seen_write[k] && seen_addr[k] == MapEgressEn) written = seen_setup[k] + 1;
+        reg_write(MapEgressEn, MapPortMask);
+        drain(1000);
+        wait_ring_empty();
+        if (seen_in_last[src].size() != 1 || written < 0) begin
+          mtm_log::error("multicast EGRESS_EN sweep: frame or write not seen");
+          continue;
+        end
+        distance = int'(written - seen_in_last[src][0]);
+        read_counter(1'b1, dest, CntMcDrop, now_drops);
+        accepted = env.model.mc_by_id.exists(frame.id) && env.model.mc_by_id[frame.id].sent[dest];
+        if (accepted == (now_drops != drops))
+          mtm_log::error($sformatf("multicast EGRESS_EN sweep: copy to %0d sent %0d, mc_drop +%0d",
+                                   dest, accepted, now_drops - drops));
+        // a clear in force at the decision drops the destination, a set lets it be accepted
+        if (low == high && accepted != ((distance <= low - 1) == (kind == 1)))
+          mtm_log::error($sformatf("EGRESS_EN %0s of port %0d in cycle y%0s%0d of a multicast decision: destination %0s",
+                                   (kind == 0) ? "clear" : "set", dest,
+                                   (distance - low < 0) ? "" : "+", distance - low,
+                                   accepted ? "accepted" : "dropped"));
+        if (turn[kind].exists(distance) && turn[kind][distance] != int'(accepted))
+          mtm_log::error($sformatf("multicast EGRESS_EN sweep: write at %0d cycles after the last beat both accepted and dropped",
+                                   distance));
+        turn[kind][distance] = int'(accepted);
+        if ((accepted == (kind == 1)) && distance > last_in[kind]) last_in[kind] = distance;
+        if ((accepted != (kind == 1)) && distance < first_out[kind]) first_out[kind] = distance;
+      end
+      $display("multicast EGRESS_EN %0s: in force up to %0d, too late from %0d cycles after the last beat",
+               (kind == 0) ? "clear" : "set", last_in[kind], first_out[kind]);
+      if (last_in[kind] == -1000 || first_out[kind] == 1000 || last_in[kind] > first_out[kind])
+        mtm_log::error($sformatf("multicast EGRESS_EN %0s sweep does not turn once",
+                                 (kind == 0) ? "clear" : "set"));
+    end
+    check_counters();
+  endtask
+
   task automatic test_regs_case(string name);
     fork
       watch_cycles();
@@ -1635,6 +1757,7 @@
       "regs_ring_status": test_regs_ring_status();
       "reset_ring": test_reset_ring();
       "regs_meet_egress": test_regs_meet_egress();
+      "regs_meet_mc_egress": test_regs_meet_mc_egress();
       default: $fatal(1, "unknown test %0s", name);
     endcase
   endtask

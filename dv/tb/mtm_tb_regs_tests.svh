@@ -232,8 +232,9 @@
     rdata  = txn.rdata;
     slverr = txn.slverr;
     map_accesses++;
+    // only a RING_CFG write that can be taken waits for the reservation pipeline
     if (addr < MapGate && map_index.exists(addr) && txn.waits != 0 &&
-        !(write && addr == MapRingCfg && !(strb == 4'hF && wdata[1:0] == 2'd3)))
+        !(write && addr == MapRingCfg && strb == 4'hF && wdata[1:0] != 2'd3))
       map_fail("wait states", $sformatf(
                "%0s 0x%04x (%0s): expected no wait state, seen %0d",
                write ? "write" : "read",

@@ -1072,6 +1072,110 @@
     expect_counter(1'b1, NumPorts - 2, CntFrameOut, 2);
   endtask
 
+  // A MAC that holds the first beat of a ring frame lets its egress read at most 17 data words of
+  // it, the presented beat and 16 buffered words. A frame of 18 data words therefore keeps its
+  // descriptor while both destinations stall, and a frame of 17 may be freed.
+  task automatic test_ring_readahead();
+    portmap_t dest = port_bit(NumPorts - 2) | port_bit(NumPorts - 1);
+    int lengths[2] = '{72, 68};
+    word_t data;
+    mtm_frame frame;
+
+    env.model.no_loss = 1;
+    foreach (lengths[k]) begin
+      stall_egress(dest);
+      frame = send(1, dest, 1'b0, 0, lengths[k]);
+      mc_must_deliver(frame);
+      wait_ingress_idle();
+      wait_cycles(2000);
+      for (int d = NumPorts - 2; d < NumPorts; d++)
+      if (env.egress[d].first_valid < 0 || env.egress[d].current != null)
+        mtm_log::error($sformatf("ring read-ahead: egress %0d does not hold the first beat of the frame (%0s)",
+                                 d, env.egress[d].describe()));
+      reg_read(RegRingStatus, data);
+      if (k == 0 && data[3])
+        mtm_log::error("RING_STATUS.EMPTY 1 while both MACs hold the first beat of a ring frame of 18 data words");
+      $display("ring frame of %0d data words, both MACs stalled at its first beat: EMPTY %0d",
+               (lengths[k] + WordBytes - 1) / WordBytes, data[3]);
+      stall_egress('0);
+      wait_ring_empty();
+    end
+    ring_finish();
+  endtask
+
+  function automatic longint copy_first(mtm_frame frame, int port);
+    longint key = mtm_ref_model::copy_key(frame.id, port);
+    if (!env.model.by_copy.exists(key) || !env.model.by_copy[key].delivered) return -1;
+    return env.model.by_copy[key].first_valid;
+  endfunction
+
+  // Multicast requests that wait in one cycle are acknowledged one a cycle in round-robin order
+  // from the port after the one acknowledged last. In each round the first frame ends two
+  // cycles ahead of the others and is acknowledged alone, and its destinations hold the others
+  // back until its references are written, so they wait together. Each destination must send
+  // the frames in that order.
+  task automatic test_ring_ack_order();
+    portmap_t dest = port_bit(NumPorts - 2) | port_bit(NumPorts - 1);
+    int sources[2][4] = '{'{3, 0, 1, 2}, '{1, 0, 2, 4}};
+    int expected[2][4] = '{'{3, 0, 1, 2}, '{1, 2, 4, 0}};
+    mtm_frame frames[4];
+    longint start;
+    longint first;
+    int order[$];
+
+    env.model.no_loss = 1;
+    foreach (sources[r]) begin
+      wait_cycles(200);
+      foreach (sources[r][k]) begin
+        frames[k] = new(sources[r][k], dest, 1'b0, 0, 100);
+        if (k > 0) begin
+          frames[k].stall_beat = 0;
+          frames[k].stall_cycles = 2;
+        end
+        mc_must_deliver(frames[k]);
+      end
+      foreach (frames[k]) env.ingress[frames[k].src].queue.push_back(frames[k]);
+      start = env.now;
+      wait_ingress_idle();
+      forever begin
+        bit done = 1;
+        foreach (frames[k])
+        for (int d = NumPorts - 2; d < NumPorts; d++) if (copy_first(frames[k], d) < 0) done = 0;
+        if (done) break;
+        if (env.now - start > 20000) begin
+          mtm_log::error($sformatf("ring acknowledgement order: round %0d not sent", r));
+          break;
+        end
+        wait_cycles(16);
+      end
+      for (int d = NumPorts - 2; d < NumPorts; d++) begin
+        order.delete();
+        for (int n = 0; n < 4; n++) begin
+          int next = -1;
+          foreach (frames[k]) begin
+            first = copy_first(frames[k], d);
+            if (first < 0 || (n > 0 && first <= copy_first(frames[order[n-1]], d))) continue;
+            if (next < 0 || first < copy_first(frames[next], d)) next = k;
+          end
+          if (next < 0) break;
+          order.push_back(next);
+        end
+        foreach (order[n])
+        if (frames[order[n]].src != expected[r][n]) begin
+          mtm_log::error($sformatf("ring acknowledgement order: egress %0d sent the frames of ports %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+                                   d, frames[order[0]].src, frames[order[1]].src,
+                                   frames[order[2]].src, frames[order[3]].src, expected[r][0],
+                                   expected[r][1], expected[r][2], expected[r][3]));
+          break;
+        end
+        if (order.size() != 4)
+          mtm_log::error($sformatf("ring acknowledgement order: egress %0d sent %0d of 4 frames",
+                                   d, order.size()));
+      end
+    end
+    ring_finish();
+  endtask
+
   task automatic test_ring(string name);
     case (name)
       "ring_order": test_ring_order();
@@ -1086,6 +1190,8 @@
       "ring_resize": test_ring_resize();
       "ring_detour": test_ring_detour();
       "ring_lend": test_ring_lend();
+      "ring_readahead": test_ring_readahead();
+      "ring_ack_order": test_ring_ack_order();
       default: $fatal(1, "unknown test %0s", name);
     endcase
   endtask

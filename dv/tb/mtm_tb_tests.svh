@@ -893,7 +893,7 @@
       "regs_traffic", "regs_latency", "counters_pool", "reset_regs", "regs_meet_enable",
           "regs_meet_stream", "regs_meet_length", "regs_clear_runt", "regs_same_cycle",
           "counters_cases", "counters_ring", "regs_ring_marks", "regs_ring_meet",
-          "regs_ring_status", "reset_ring", "regs_meet_egress":
+          "regs_ring_status", "reset_ring", "regs_meet_egress", "regs_meet_mc_egress":
       test_regs_case(name);
       "pool_regs": test_pool_regs();
       "pool_threshold": test_pool_threshold();
@@ -908,11 +908,12 @@
       "hotspot8": test_hotspot(8);
       "ring_order", "ring_dest_drop", "ring_desc", "ring_off", "ring_size", "ring_broadcast",
           "ring_broadcast_half", "ring_review5", "ring_retry", "ring_resize", "ring_detour",
-          "ring_lend":
+          "ring_lend", "ring_readahead", "ring_ack_order":
       test_ring(name);
       default: test_gate(name);
     endcase
 
+    env.model.check_ring_answers();
     if (mtm_log::errors != 0) $fatal(1, "TEST %0s FAIL with %0d errors", name, mtm_log::errors);
     $display("TEST %0s PASS (%0d cycles)", name, env.now);
     $finish;

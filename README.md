@@ -132,16 +132,14 @@ the large build unless stated. Targets come from the requirements.
   (hotspot8, listed in `dv/tests/known_failures.txt`). It was 0.572 with two
   detour records per queue and 0.510 with four. The design review (finding
   29) puts the limit in the total storage.
-- ring_lend.small fails. For the holder's crossing frame with the ring empty
-  the reference model allows a continuation, a return and pool_full alike,
-  while the hand calculation says continuation, and which bound of the model
-  is loose on the small build has not been found. The large build passes.
-  An earlier version of the test expected pool_full where the Placement rule
-  returns a frame to its fixed segment when it fits there, which depends on
-  how far the egress has read ahead of its stalled MAC; the test now uses a
-  queue whose fixed segment cannot take the frame.
-- The properties of the ring checker (`dv/formal/mtm_ring_checker.sv`) have
-  faced planted faults only through their formal twins, not in simulation.
+- regs_meet_mc_egress fails on both builds (listed in
+  `dv/tests/known_failures.txt`). The frame_in counter places the decision of
+  a multicast frame 7 cycles after its last ingress beat, but an `EGRESS_EN`
+  write with its access phase 6 cycles after the last beat does not change
+  the decision, and one at 5 does. The `RING_CFG` sweep of regs_ring_meet
+  turns between 3 and 4 cycles, which under the Ring size rules places the
+  decision at 6. Either frame_in is counted a cycle late or the decision uses
+  the `EGRESS_EN` value of the cycle before; the ports do not tell which.
 - With the ring at N, uniform90 uses lent ring segments (up to 26 of 32
   segments held). Pool segments are granted whole, so the occupancy at the
   busiest moment is about half of the storage held. A queue that holds a lent
@@ -167,16 +165,18 @@ the large build unless stated. Targets come from the requirements.
   ring of minimum frames needs at most 481 of the 512 descriptors at R = N
   (240 of 256 in the small build), so the descriptor-full branch is reached only in the pool
   and reserve unit tests.
-- Outside ring_size and regs_ring_meet, the register check accepts whatever
-  the block answers to a `RING_CFG` write of a new size.
-- The specification does not state how far an egress may read a ring frame
-  ahead of a stalled MAC, the order in which multicast requests of one cycle
-  are acknowledged, whether a `RING_CFG` write with a partial `pstrb` waits
-  for the pipeline, or the outcome of an `EGRESS_EN` write in the cycle of a
-  multicast decision. It does not state in which cycle a scheduled frame
-  waiting behind a busy egress starts once the egress is free; the gate
-  checker allows 16 cycles, and the next opening when the gate closes
-  within them.
+- The reference model predicts the answer to a `RING_CFG` write of another
+  size only where its decision windows show that no descriptor is in use and
+  no segment held, or that a descriptor was in use. Writes that meet a
+  multicast frame inside its window, and growth of the ring while queues hold
+  segments, are left open (68 of 112 answers in regs_ring_meet.small).
+- The specification does not state in which cycle a scheduled frame waiting
+  behind a busy egress starts once the egress is free; the gate checker
+  allows 16 cycles, and the next opening when the gate closes within them.
+- The read-ahead bound of a stalled MAC is checked one way only: a ring frame
+  of 18 data words must keep its descriptor while its MACs hold the first
+  beat (ring_readahead). The block frees one of 17 data words in that case,
+  which the rule allows but does not require.
 - The guard band's F count (gate time) grows ahead of the wire when the time
   input runs slow for a long stretch of back-to-back frames, about 12 ms after
   60 s at -200 ppm, which then holds best effort back for as long when a list
