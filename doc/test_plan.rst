@@ -377,6 +377,9 @@ Pool decisions
 --------------
 
 The reference model applies the placement rules to every best-effort queue.
+It takes the number of pool segments and their banks from the package
+constants of the build, so the same rules serve segments of F banks and
+segments of one bank.
 The cycle of a reservation is not seen at the ports, so each frame gets a
 decision window. It opens in the cycle after the last ingress beat and closes
 4N + 32 cycles after the port's earlier frames could have been copied out at

@@ -736,9 +736,13 @@ package mtm_tb_pkg;
   endclass
 
   // pool rules of the best-effort queues
-  localparam int SegWords = 1024;
+  localparam int SegWords = FixedBanks * BankWords;
   localparam int DetourRecords = 4;
-  localparam int PoolSegs = NumBanks / FixedBanks - 2 * NumPorts;
+  // pool segments of the package's shape, F banks each or fewer
+  localparam int PoolSegs = NumPoolSegs;
+  localparam int PoolSegmentBanks = NumPoolBanks / NumPoolSegs;
+  localparam int PoolSegmentWords = PoolSegmentBanks * BankWords;
+  localparam word_t PoolCountMask = (PoolSegs >= 64) ? 'h7F : 'h3F;
   localparam int unsigned RegPoolCfg = 'h0010;
   localparam int unsigned RegPoolStatus = 'h0014;
   localparam int unsigned RegPoolWatermark = 'h0018;
@@ -882,7 +886,7 @@ package mtm_tb_pkg;
 
     function int held(int r);
       int count = 0;
-      foreach (segs[i]) if (!(segs[i].linked && r >= segs[i].base + SegWords)) count++;
+      foreach (segs[i]) if (!(segs[i].linked && r >= segs[i].base + PoolSegmentWords)) count++;
       return count;
     endfunction
 
@@ -939,7 +943,8 @@ package mtm_tb_pkg;
       while (frames.size() > 0 && frames[0].end_cycle >= 0 &&
              frames[0].end_cycle + ReleaseSlack + IdleSlack < t && frames[0].vpos + frames[0].words <= r)
         void'(frames.pop_front());
-      while (segs.size() > 0 && segs[0].linked && r >= segs[0].base + SegWords) void'(segs.pop_front());
+      while (segs.size() > 0 && segs[0].linked && r >= segs[0].base + PoolSegmentWords)
+        void'(segs.pop_front());
       while (chains.size() > 0 && chains[0].returned && r >= chains[0].return_end)
         void'(chains.pop_front());
     endfunction
@@ -970,18 +975,18 @@ package mtm_tb_pkg;
         PlaceContinue: begin
           segs[segs.size()-1].linked = 1;
           seg = new();
-          seg.base = segs[segs.size()-1].base + SegWords;
+          seg.base = segs[segs.size()-1].base + PoolSegmentWords;
           segs.push_back(seg);
-          offset = f.words - (SegWords - offset);
+          offset = f.words - (PoolSegmentWords - offset);
         end
         default: begin
           chain = chains[chains.size()-1];
           segs[segs.size()-1].linked = 1;
           chain.returned = 1;
-          chain.return_end = segs[segs.size()-1].base + SegWords;
-          part = f.words - (SegWords - offset);
+          chain.return_end = segs[segs.size()-1].base + PoolSegmentWords;
+          part = f.words - (PoolSegmentWords - offset);
           // a frame that starts right after a full segment has its header in the fixed segment
-          if (offset == SegWords) f.header_in_pool = 0;
+          if (offset == PoolSegmentWords) f.header_in_pool = 0;
           fixed_count += part;
           in_pool = 0;
           offset = 0;
@@ -1121,7 +1126,7 @@ package mtm_tb_pkg;
 
     // the ring claims the highest segments, which detours never get
     function void ring_size(longint t, int size);
-      segs_avail = PoolSegs - ring_banks_of(size) / FixedBanks;
+      segs_avail = PoolSegs - ring_banks_of(size) / PoolSegmentBanks;
       ring_time.push_back(t);
       ring_avail.push_back(segs_avail);
     endfunction
@@ -1252,8 +1257,8 @@ package mtm_tb_pkg;
         if (words <= fixed_free) return 1 << PlaceFixed;
         return want ? (1 << DropPoolFull) : (1 << DropBeFull);
       end
-      if (offset + words <= SegWords) return 1 << PlaceSegment;
-      part = words - (SegWords - offset);
+      if (offset + words <= PoolSegmentWords) return 1 << PlaceSegment;
+      part = words - (PoolSegmentWords - offset);
       want = enable && (above || part > fixed_free);
       if (want && segment_free) return 1 << PlaceContinue;
       if (part <= fixed_free) return 1 << PlaceReturn;
@@ -1380,9 +1385,11 @@ package mtm_tb_pkg;
           free_low = avail_low - held - others_max - pending;
           free_high = avail_high - held - others_min + granted;
           outcomes |= decide(q.in_pool, q.offset, f.words, cfg_enable[c], cfg_threshold[c],
-                             occupancy, SegWords * (1 + held), fixed_free, records, free_low > 0);
+                             occupancy, SegWords + held * PoolSegmentWords, fixed_free, records,
+                             free_low > 0);
           outcomes |= decide(q.in_pool, q.offset, f.words, cfg_enable[c], cfg_threshold[c],
-                             occupancy, SegWords * (1 + held), fixed_free, records, free_high > 0);
+                             occupancy, SegWords + held * PoolSegmentWords, fixed_free, records,
+                             free_high > 0);
         end
         // the queue may have gone back to its fixed segment in the window
         if (idle_maybe) begin
@@ -1649,8 +1656,8 @@ package mtm_tb_pkg;
     // and no queue holds a segment that only the new size claims. Segments are granted lowest
     // first but released in any order, so a held segment is placed only by counting.
     function void ring_size_answer(longint y, int size, bit refused);
-      int keep_segs = PoolSegs - ring_banks_of(size) / FixedBanks;
-      int ring_segs = ring_banks_of(ring_size) / FixedBanks;
+      int keep_segs = PoolSegs - ring_banks_of(size) / PoolSegmentBanks;
+      int ring_segs = ring_banks_of(ring_size) / PoolSegmentBanks;
       bit grows = ring_banks_of(size) > ring_banks_of(ring_size);
       bit must_take;
       bit must_refuse;
@@ -2718,15 +2725,15 @@ package mtm_tb_pkg;
       end else if (addr == RegPoolStatus) begin
         if (txn.write) expect_error = 1;
         if (!txn.write && !expect_error) model.pool.check_status(now, int'(txn.rdata));
-        mask = 32'hFFFF_FFC0;
+        mask = ~PoolCountMask;
         compare = 1;
       end else if (addr == RegPoolWatermark ||
                    (addr >= RegQueueWatermark && addr < RegQueueWatermark + 8 * NumPorts &&
                     addr[1:0] == 0)) begin
         // watermarks are checked for their range only
-        mask = (addr == RegPoolWatermark) ? 32'hFFFF_FFC0 : 32'hFFFE_0000;
+        mask = (addr == RegPoolWatermark) ? ~PoolCountMask : 32'hFFFE_0000;
         compare = 1;
-        if (addr == RegPoolWatermark && !txn.write && int'(txn.rdata[5:0]) > PoolSegs)
+        if (addr == RegPoolWatermark && !txn.write && int'(txn.rdata & PoolCountMask) > PoolSegs)
           mtm_log::error($sformatf("POOL_WATERMARK %0d above %0d segments", txn.rdata[5:0],
                                    PoolSegs));
       end else if (addr >= RegStream && addr < RegStream + 4 * NumStreams && addr[1:0] == 0) begin

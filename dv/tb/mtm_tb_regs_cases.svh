@@ -1,10 +1,6 @@
   // hand placement of best-effort frames while no queue releases a word
-`ifdef MTM_BUILD_SMALL
-  localparam int HandSegments = 16;
-`else
-  localparam int HandSegments = 32;
-`endif
-  localparam int HandSegWords = 1024;
+  localparam int HandSegments = PoolSegs;
+  localparam int HandSegWords = PoolSegmentWords;
   localparam int HandPlaced = 0;
   localparam int HandPoolFull = 1;
   localparam int HandBeFull = 2;
@@ -45,9 +41,10 @@
     bit above;
     bit want;
     int part;
-    int fixed_free = HandSegWords - hand_fixed[q];
+    int fixed_free = SegWords - hand_fixed[q];
 
-    above = longint'(1024) * hand_used[q] > longint'(hand_threshold) * HandSegWords * (1 + hand_held[q]);
+    above = longint'(1024) * hand_used[q] >
+        longint'(hand_threshold) * (SegWords + HandSegWords * hand_held[q]);
     if (!hand_in_pool[q]) begin
       want = hand_enable && hand_records[q] < 2 && (above || words > fixed_free);
       if (want && hand_free > 0) begin

@@ -25,7 +25,7 @@
   localparam word_t MapRingIdle = 32'h0000_000C;
   localparam word_t MapPoolCfgValue = 32'h0001_02CD;
   localparam word_t MapPoolCfgFields = 32'h0001_03FF;
-  localparam word_t MapSegmentFields = 32'h0000_003F;
+  localparam word_t MapSegmentFields = PoolCountMask;
   localparam word_t MapWordsFields = 32'h0001_FFFF;
   localparam int unsigned MapStream = 'h0100;
   localparam int unsigned MapQueueWatermark = 'h0200;

@@ -495,7 +495,7 @@
     expect_ring_status(RingSizeHalf, 1'b1, 1'b1);
 
     // with R = N/2 the queues hold the lowest segment that R = N claims
-    target = PoolSegs - NumPorts / FixedBanks + 1;
+    target = PoolSegs - NumPorts / PoolSegmentBanks + 1;
     holders = target / 2;
     skip = '0;
     for (int q = holders; q < NumPorts; q++) skip[q] = 1'b1;
@@ -768,7 +768,7 @@
     plan = '{RingSizeFull, RingSizeHalf, RingSizeOff, RingSizeFull, RingSizeOff, RingSizeHalf,
              RingSizeFull};
     bursts = 3;
-    boundary = PoolSegs - NumPorts / FixedBanks;
+    boundary = PoolSegs - NumPorts / PoolSegmentBanks;
     foreach (ring_drops[p]) ring_drops[p] = 0;
     env.model.no_loss = 1;
     env.model.mc_loss_allowed = 1;
@@ -981,7 +981,7 @@
     mtm_frame step[$];
     mtm_frame frame;
 
-    unclaimed = PoolSegs - NumPorts / FixedBanks;
+    unclaimed = PoolSegs - NumPorts / PoolSegmentBanks;
     src = 0;
     spare = NumPorts - 3;
     dest = port_bit(NumPorts - 2) | port_bit(NumPorts - 1);
