@@ -943,14 +943,78 @@ shown to fire.
        its bank to an older write
      - ``ring_order.small``
      - fires at cycle 151
+   * - ``WriteOwnSegment``
+     - ``lent_ring_write``, ``mtm_pool``: the ring room ignores a lent segment, so a ring frame is written into it
+     - ``ring_lend.small``
+     - not run to the end
+   * - ``ReadOwnSegment``
+     - ``lent_ring_read``, ``mtm_pool``: the same fault, the ring frame read from the lent segment
+     - ``ring_lend.small``
+     - not run to the end
+   * - ``GrantOutsideRing``
+     - ``claimed_granted_in_use``, ``mtm_pool``: a claimed segment offered as free while the ring holds a frame
+     - ``ring_lend.small``
+     - not run to the end
+   * - ``RingBankOnlyRing``
+     - ``claimed_written_in_use``, ``mtm_pool``: the same fault, a unicast frame written into a ring bank
+     - ``ring_lend.small``
+     - not run to the end
+   * - ``RingWriteInRing``
+     - ``ring_write_outside``, ``mtm_reserve``: a ring frame placed as if the ring had N banks
+     - ``ring_broadcast_half.small``
+     - not run to the end
+   * - ``RingReadBeforeClear``
+     - ``ring_clear_unread``, ``mtm_egress_ring``: the descriptor bit cleared from the first beat on
+     - ``ring_broadcast.small``
+     - not run to the end
+   * - ``ClearOfSetBit``
+     - ``ring_clear_twice``, ``mtm_egress_ring``: the same fault, the bit cleared again at the last read
+     - ``ring_broadcast.small``
+     - not run to the end
+   * - ``ClearInOrder``
+     - ``ring_clear_behind``, ``mtm_egress_ring``: the same fault, the second clear behind a newer frame
+     - ``ring_broadcast.small``
+     - not run to the end
+   * - ``RefInBound``
+     - ``ref_never_written``, ``mtm_reserve``: a reference command never issued
+     - ``ring_order.small``
+     - not run to the end
+   * - ``RingRsvExact``
+     - ``alloc_words_short``, ``binding``: the allocation one word short
+     - ``ring_desc.small``
+     - not run to the end
+   * - ``RingReleaseExact``
+     - ``alloc_words_long``, ``binding``: the allocation one word long
+     - ``ring_desc.small``
+     - not run to the end
+   * - ``DescInOrder``
+     - ``desc_skipped``, ``binding``: the next descriptor index one ahead
+     - ``ring_order.small``
+     - not run to the end
+   * - ``RefWordRight``
+     - ``ref_other_desc``, ``binding``: the same input, the reference expected with the next index
+     - ``ring_order.small``
+     - not run to the end
+   * - ``RingReadOffered``
+     - ``read_off_rotation``, ``binding``: port 0 reads seen one bank over
+     - ``ring_broadcast.small``
+     - not run to the end
+   * - ``ReadsApart``
+     - ``reads_doubled``, ``binding``: the reads of port 0 seen on port 1 as well
+     - ``ring_broadcast.small``
+     - not run to the end
 
 
-Every row fires its named assertion. In most rows an assertion of the RTL
+Every row of the earlier table fires its named assertion. In most rows an assertion of the RTL
 itself fires in the same cycle or earlier, and the test log of each row names
 the first one. The last column names the first checker assertion printed when
 it is not the row's own, in the same cycle or before it. The rows of the
-ring and the references (``ring_without_room`` to ``ref_never_loses``) are
-new in this version.
+ring and the references (``ring_without_room`` to ``ref_never_loses``) came
+with the multicast ring. The rows from ``lent_ring_write`` on are new. Their
+run (``make checker-faults CHECKER_COMMIT=0338dba CHECKER_PARALLEL=2``) was
+started but had not built its copy when this version was committed, so none
+of them is shown to fire yet, and the base runs of the new checker
+attribution in ``WriteOwnSegment`` have not been seen either.
 
 Four rows of the earlier table were moved, because their lines no longer
 reached the assertion:

@@ -121,7 +121,7 @@ the large build unless stated. Targets come from the requirements.
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) | `make test` (ring_broadcast, ring_broadcast_half) |
 | one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 29 of 30 killed, 1 waived (m31), none survived | `make mutants` |
 | buffer core proofs on the formal build, ring off and a one-bank ring | proved | all 19 tasks pass (nine in each configuration and the lending covers): words 11, value 12, order 12, segment holders 16 (15 with the ring), ring rules 16, bank owner of a write 20 cycles deep, the other bank rules unbounded (pdr), write granted within 17 cycles to depth 24, every cover reached, both lending pairs of finding 41 reached at step 12 | `make formal` |
-| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows, each fired by its own property | `make checker-faults` |
+| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the earlier table, each fired by its own property; the 15 new rows not run to the end | `make checker-faults` |
 | setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative slack | worst slack +0.955 ns (reserve frontier into the egress reader), no negative slack; 1,066,000 cells and 225 macros, 35.44 mm2 of which 20.33 mm2 macros | `make synth` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error | `make model` |
 | `.ci/run` on a fresh clone with an empty HOME | about 10 minutes | passed in 22 min 58 s (test runner 1,377 s of wall time, 8,503 CPU seconds with the mutants), with another CI run on the same machine for its first ten minutes | `.ci/run` |
@@ -154,12 +154,14 @@ the large build unless stated. Targets come from the requirements.
   The read rotation is proved on the harness reader, as mtm_egress_ring is
   not in the formal build, and the harness reader takes a ring frame's
   length from its own table and never puts a frame back.
-- `make checker-faults` passes with 26 rows, but the row for a lent segment
-  was withdrawn, so the lending case of WriteOwnSegment and ReadOwnSegment
-  has not been seen to fire. The core checker takes the highest accepted
-  destination as a multicast frame's writer, so a ring write into a segment
-  lent to that queue would pass WriteOwnSegment. The ring checker's lending
-  conditions have faced no planted fault. The checker-fault run predates the
+- The checker-fault table holds 41 rows. The 15 new ones (the lending case
+  of WriteOwnSegment and ReadOwnSegment and a row for every assertion of the
+  ring checker) have not been run to the end, so none is shown to fire, and
+  six of them corrupt a checker input in the binding rather than a line of
+  the RTL. The core checker now tells a ring frame's writes by the ring
+  reservation position, and that change has been simulated only in the
+  top-level tests of the large and small builds listed for this version, not
+  in a checker-fault run. The last complete run (26 rows) predates the
   AND-OR frontier of the reserve, which keeps the behaviour.
 - Descriptor exhaustion cannot occur in the product builds, because a full
   ring of minimum frames needs at most 481 of the 512 descriptors at R = N
