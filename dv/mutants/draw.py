@@ -287,12 +287,62 @@ def add_rows(path, pools, unit, kind, count):
     return 0
 
 
+def changed_lines(commit, path):
+    """Line numbers of path that were added or changed since commit."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", f"{commit}..HEAD", "--", path],
+                          stdout=subprocess.PIPE, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def add_since(path, pools, commit, skip, count):
+    """Append count rows, half of each class, on lines added or changed since commit."""
+    text = path.read_text()
+    used = set(re.findall(r"(rtl/\S+?\.sv)\t(\d+)\t", text))
+    numbers = [int(number) for number in re.findall(r"^#? ?m(\d+)\b", text, re.M)]
+    changed = {}
+    drawn = []
+    with tempfile.NamedTemporaryFile(prefix="mtm_shuf_") as source:
+        source.write(RANDOM_SOURCE)
+        source.flush()
+        for kind, share in (("control", count - count // 2), ("data", count // 2)):
+            rows = []
+            for unit in UNITS:
+                for row in pools.get((unit, kind), []):
+                    file, number = row[0], row[1]
+                    if file in skip or (file, str(number)) in used:
+                        continue
+                    if file not in changed:
+                        changed[file] = changed_lines(commit, file)
+                    if number in changed[file]:
+                        rows.append((file, number, unit, kind) + row[2:])
+            for file, number, unit, kind, old, operator, new in shuf(rows, share, source.name):
+                drawn.append((unit, file, number, kind, operator, old, new, unit_test(unit, file)))
+    head = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", "HEAD"],
+                          stdout=subprocess.PIPE, text=True, check=True).stdout.strip()
+    left_out = " without " + " ".join(sorted(skip)) if skip else ""
+    with open(path, "a") as out:
+        out.write(f"# added by dv/mutants/draw.py --since {commit} {count} from the lines changed "
+                  f"between commit {commit} and commit {head}{left_out}\n")
+        for offset, fields in enumerate(drawn, 1):
+            out.write(f"m{max(numbers) + offset:02d}\t" + "\t".join(map(str, fields)) + "\n")
+    print(f"{len(drawn)} rows added to {path}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", type=Path, default=HERE / "table.tsv")
     parser.add_argument("--list", action="store_true", help="print the candidates and stop")
     parser.add_argument("--add", nargs=3, metavar=("UNIT", "CLASS", "COUNT"),
                         help="append rows of one unit and class, on lines the table never held")
+    parser.add_argument("--since", nargs=2, metavar=("COMMIT", "COUNT"),
+                        help="append COUNT rows, half of them control, on lines changed since COMMIT")
+    parser.add_argument("--skip", nargs="+", default=[], metavar="FILE",
+                        help="with --since, files whose lines are not drawn")
     opts = parser.parse_args()
 
     pools = {}
@@ -305,6 +355,8 @@ def main():
             for path, number, text, operator, new in rows:
                 print(f"{unit}\t{kind}\t{path}:{number}\t{operator}\t{text}")
         return 0
+    if opts.since:
+        return add_since(opts.out, pools, opts.since[0], set(opts.skip), int(opts.since[1]))
     if opts.add:
         return add_rows(opts.out, pools, opts.add[0], opts.add[1], int(opts.add[2]))
     if opts.out.exists():
