@@ -9,7 +9,7 @@ PDK_ROOT ?= /opt/pdk
 SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model regress clean
 
 include syn/synth.mk
 include dv/formal/formal.mk
@@ -44,6 +44,13 @@ elab:
 	mkdir -p $(BUILD_DIR)/elab
 	SRAM_LIB=$(SRAM_LIB) yosys -q -l $(BUILD_DIR)/elab/large.log -c syn/elab.tcl -- large
 	SRAM_LIB=$(SRAM_LIB) yosys -q -l $(BUILD_DIR)/elab/small.log -c syn/elab.tcl -- small
+
+# regress: the random tests of dv/tests/regress.txt on both builds with SEEDS seeds each, outside CI
+SEEDS ?= 10
+REGRESS_JOBS ?= 2
+regress:
+	python3 dv/run_tests.py --seeds $(SEEDS) --jobs $(REGRESS_JOBS) --timeout 7200 \
+	  --build-dir $(BUILD_DIR)/regress $(if $(SEED_START),--seed-start $(SEED_START))
 
 # model: Murphi protocol models, outside CI
 model:

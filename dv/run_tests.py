@@ -27,6 +27,8 @@ FUNCTION = re.compile(r"^\S.*\) \{$")
 TOP_FILES = {"large": "rtl/mtm_large.f", "small": "rtl/mtm_small.f"}
 BUILD_STEPS = (".verilate", ".compile", ".sequences", ".link")
 SECONDS_FILE = ROOT / "dv" / "tests" / "run_seconds.txt"
+REGRESS_LIST = ROOT / "dv" / "tests" / "regress.txt"
+SEED_ARG = re.compile(r"^\+verilator\+seed\+\d+$")
 CYCLES = re.compile(r"\((\d+) cycles\)|^(?:ERROR )?cycle (\d+):", re.M)
 
 
@@ -263,6 +265,23 @@ def cycles(log):
     return int(found[-1][0] or found[-1][1]) if found else None
 
 
+def seeded_rows(rows, count, first):
+    """Each test of the regress list on both builds, once per seed, the earlier seeds first."""
+    by_name = {row[0]: row for row in rows}
+    seeded = []
+    for (base, *_) in read_list(REGRESS_LIST):
+        if base not in by_name:
+            sys.exit(f"{REGRESS_LIST}: no top-level test {base}")
+        # a test without a row of its own on the small build takes the large build's arguments
+        for build, name in (("large", base), ("small", f"{base}.small")):
+            row = by_name.get(name, by_name[base])
+            plusargs = [arg for arg in row[2:] if not SEED_ARG.match(arg)]
+            for seed in range(first, first + count):
+                seeded.append((seed - first, [f"{name}@{seed}", build] + plusargs +
+                                              [f"+verilator+seed+{seed}"]))
+    return [row for _, row in sorted(seeded, key=lambda item: item[0])]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", help="regular expression on test names")
@@ -275,6 +294,11 @@ def main():
                         help="also run the mutants of dv/mutants/table.tsv on the unit builds, "
                         "scratch and logs in DIR")
     parser.add_argument("--mutant-ids", nargs="+", metavar="ID", help="only these mutants")
+    parser.add_argument("--seeds", type=int, metavar="N",
+                        help="run only the tests of dv/tests/regress.txt, on both builds with N "
+                        "seeds each")
+    parser.add_argument("--seed-start", type=int, default=1001, metavar="SEED",
+                        help="first seed of --seeds (default 1001)")
     opts = parser.parse_args()
     start = time.monotonic()
     build_root = (ROOT / opts.build_dir).resolve()
@@ -299,18 +323,24 @@ def main():
     tests = []
     for files in sorted((ROOT / "dv" / "unit").glob("*/files.f")):
         name = f"unit_{files.parent.name}"
-        tests.append((name, name, unit_args(name), [], r"^PASS\b"))
+        if not opts.seeds:
+            tests.append((name, name, unit_args(name), [], r"^PASS\b"))
     top_list = ROOT / "dv" / "tests" / "top" / "tests.txt"
     missing = [] if top_list.exists() else [("top_test_list", False, f"{top_list} missing")]
     rows = []
     for path in sorted((ROOT / "dv" / "tests" / "top").glob("*.txt")):
         rows += read_list(path)
+    if opts.seeds:
+        rows = seeded_rows(rows, opts.seeds, opts.seed_start)
+    # a seeded run is named test@seed
     for row in rows:
         name, build_name, plusargs = row[0], row[1], row[2:]
+        base = name.split("@")[0]
         tests.append((name, f"top_{build_name}",
                       ["-f", TOP_FILES[build_name], "-f", "dv/tb/files.f",
                        "--top-module", "tb_top"],
-                      plusargs, rf"^TEST {re.escape(name.split('.')[0])} PASS"))
+                      plusargs, rf"^TEST {re.escape(base.split('.')[0])} PASS"))
+    arguments = {name: (target, plusargs) for name, target, _, plusargs, _ in tests}
     # the unit tests are the unfaulted base of their mutants
     mutants, faults, waived = None, [], {}
     if opts.mutants:
@@ -328,6 +358,8 @@ def main():
     if opts.only:
         tests = [test for test in tests if re.search(opts.only, test[0]) or test[0] in bases]
     scripts = [("header_map", ["python3", "dv/tests/header/check_header.py"])]
+    if opts.seeds:
+        scripts = []
     if opts.only:
         scripts = [s for s in scripts if re.search(opts.only, s[0])]
 
@@ -359,7 +391,10 @@ def main():
             builds[target] = step("link", 1, (rest, sequences))
             steps[target] = (first, rest, sequences, builds[target])
             tasks += steps[target]
-        tasks.append(Task(name, 1, estimate.get(name, longest()),
+        seconds = estimate.get(name.split("@")[0], longest())
+        if "@" in name:
+            seconds += 1e6 * (opts.seeds - (int(name.split("@")[1]) - opts.seed_start))
+        tasks.append(Task(name, 1, seconds,
                           lambda obj=build_root / target, plusargs=plusargs, pattern=pattern,
                           log=build_root / f"{name}.log":
                           run(obj / "sim", plusargs, pattern, log, opts.timeout),
@@ -406,9 +441,16 @@ def main():
             print(f"PASS  {name}{figures}")
         else:
             failed += 1
-            tag = "known" if name in known else "FAIL"
+            tag = "known" if name.split("@")[0] in known else "FAIL"
             print(f"{tag:5} {name}: {why}{figures} (log {log_dir}/{name}.log)")
-            if name not in known:
+            if "@" in name:
+                target, plusargs = arguments[name]
+                seed = name.split("@")[1]
+                print(f"      rerun: python3 dv/run_tests.py --seeds 1 --seed-start {seed} "
+                      f"--only '^{re.escape(name)}$' --jobs 2 --build-dir {log_dir}")
+                print(f"      or: {log_dir}/{target}/sim +verilator+rand+reset+2 "
+                      + " ".join(plusargs))
+            if name.split("@")[0] not in known:
                 unexpected.append(name)
     if mutants:
         tally = dict.fromkeys(mutants.RESULTS, 0)
