@@ -1,18 +1,31 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
 # every task in both configurations, the longest first
-FORMAL_BASE := reach grant_bmc segs_bmc words_bmc own_bmc value_bmc banks_pdr order_bmc ring_bmc
+FORMAL_BASE := reach grant_bmc segs_bmc words_bmc own_ind value_bmc banks_pdr order_bmc ring_bmc
 FORMAL_TASKS := $(foreach task,$(FORMAL_BASE),$(task) $(task)_ring1) lend_ring1
 
 .PHONY: formal formal-faults checker-faults $(addprefix formal-,$(FORMAL_TASKS))
 
-# every task must pass, so a failed or undecided proof fails the target
+# every task must pass, so a failed or undecided proof fails the target; make -j3 formal runs
+# three tasks at a time, and the summary gives each task's result and CPU seconds
 formal: $(addprefix formal-,$(FORMAL_TASKS))
+	@cd $(FORMAL_DIR) && for task in $(FORMAL_TASKS); do \
+	  printf '%-18s %s\n' $$task "$$(cat $$task.result)"; done; \
+	  awk '{ for (i = 1; i < NF; i++) if ($$i == "cpu") cpu += $$(i + 1) } END { printf "formal: %d tasks, cpu %.0f s\n", NR, cpu }' \
+	  $(addsuffix .result,$(FORMAL_TASKS))
 
+# bash's time counts the CPU of sby and of every solver it waits for
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
-	@cd dv/formal && TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* mtm_formal.sby $* \
-	  > $(FORMAL_DIR)/$*.log 2>&1; rc=$$?; \
-	  grep -h "summary\|DONE" $(FORMAL_DIR)/$*.log | tail -n 1; exit $$rc
+	@rm -f $(FORMAL_DIR)/$*.result
+	@cd dv/formal && TIMEFORMAT='%R %U %S'; \
+	  { time TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* mtm_formal.sby $* \
+	  > $(FORMAL_DIR)/$*.log 2>&1; } 2> $(FORMAL_DIR)/$*.time; rc=$$?; \
+	  [ -s $(FORMAL_DIR)/$*.time ] || rc=1; \
+	  status=$$(grep -ho "DONE (.*)" $(FORMAL_DIR)/$*.log | tail -n 1); \
+	  read wall user sys < $(FORMAL_DIR)/$*.time; \
+	  echo "$${status:-no result} cpu $$(awk "BEGIN { print $$user + $$sys }") s wall $$wall s" \
+	  > $(FORMAL_DIR)/$*.result; \
+	  echo "$*: $$(cat $(FORMAL_DIR)/$*.result)"; exit $$rc
 
 # each one-line fault of dv/formal/faults.txt must make its proof fail, outside CI
 formal-faults:

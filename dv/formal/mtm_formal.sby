@@ -7,8 +7,10 @@ order_bmc order bmc
 order_bmc_ring1 order bmc
 banks_pdr banks pdr
 banks_pdr_ring1 banks pdr
-own_bmc own bmc
-own_bmc_ring1 own bmc
+own_ind own ind
+own_ind_ring1 own ind
+own_bmc own ind
+own_bmc_ring1 own ind
 segs_bmc segs bmc
 segs_bmc_ring1 segs bmc
 grant_bmc grant bmc
@@ -27,9 +29,10 @@ order: depth 12
 segs_bmc: depth 16
 segs_bmc_ring1: depth 15
 grant: depth 24
-own: depth 20
+own: depth 8
 ring: depth 16
 pdr: mode prove
+ind: mode prove
 cover: mode cover
 reach: depth 26
 reach_ring1: depth 24
@@ -39,6 +42,7 @@ vcd_sim on
 
 [engines]
 bmc: smtbmc bitwuzla
+ind: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 pdr: abc pdr
 
@@ -50,8 +54,10 @@ value_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b000
 order_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000010 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
 order_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000010 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 banks_pdr: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000100 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+own_ind: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
 own_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
 banks_pdr_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000100 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+own_ind_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 own_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 segs_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00100000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
 segs_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00100000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core

@@ -1259,6 +1259,64 @@ module mtm_formal_core
         end
       end
 
+      // The lemmas tie the destination that the reserve keeps for each context, and the bank of
+      // the next best-effort word, to the ingress model, so that WriteOwnBank is inductive.
+      if (checking && Check[7]) begin
+        if (g_port[p].u_ingress.sched_state_q inside {2, 3, 4}) begin
+          OwnSchedDest :
+          assert (u_reserve.active_q[ctx_of(ClassScheduled, port_t'(p))] &&
+                  u_reserve.dest_q[ctx_of(ClassScheduled, port_t'(p))] ==
+                  g_port[p].u_ingress.sched_dest_q);
+        end
+        if (g_port[p].u_ingress.sched_state_q == 1 &&
+            u_reserve.active_q[ctx_of(ClassScheduled, port_t'(p))] &&
+            !u_reserve.done_q[ctx_of(ClassScheduled, port_t'(p))]) begin
+          OwnSpecDest :
+          assert (u_reserve.dest_q[ctx_of(ClassScheduled, port_t'(p))] ==
+                  g_port[p].u_ingress.sched_dest_q);
+        end
+        if (g_port[p].u_ingress.sched_state_q == 0) begin
+          OwnSchedIdle :
+          assert (!u_reserve.active_q[ctx_of(ClassScheduled, port_t'(p))] ||
+                  u_reserve.done_q[ctx_of(ClassScheduled, port_t'(p))]);
+        end
+        if (g_port[p].u_ingress.be_state_q inside {0, 1}) begin
+          OwnBestEffortIdle : assert (!u_reserve.active_q[ctx_of(ClassBestEffort, port_t'(p))]);
+        end
+        if (g_port[p].u_ingress.be_state_q == 3 && !u_reserve.ring_q[p]) begin
+          OwnBestEffortDest :
+          assert (u_reserve.active_q[ctx_of(ClassBestEffort, port_t'(p))] &&
+                  u_reserve.dest_q[ctx_of(ClassBestEffort, port_t'(p))] ==
+                  g_port[p].u_ingress.be_dest_q);
+        end
+        if (g_port[p].u_ingress.be_state_q == 2 && !u_reserve.ring_q[p] &&
+            u_reserve.active_q[ctx_of(ClassBestEffort, port_t'(p))]) begin
+          OwnBestEffortWaitDest :
+          assert (u_reserve.dest_q[ctx_of(ClassBestEffort, port_t'(p))] ==
+                  g_port[p].u_ingress.be_dest_q);
+        end
+        if (u_reserve.active_q[ctx_of(ClassBestEffort, port_t'(p))]) begin
+          OwnNextBank :
+          assert (pool_bank(u_reserve.be_word_q[p].bank) ||
+                  !u_reserve.ring_q[p] && bank_of_queue(u_reserve.be_word_q[p].bank, queue_of(
+                  ClassBestEffort, u_reserve.dest_q[ctx_of(ClassBestEffort, port_t'(p))])));
+        end
+        if (g_port[p].u_ingress.held_q && g_port[p].u_ingress.held_req_q.cls == ClassScheduled) begin
+          OwnHeldSched :
+          assert (g_port[p].u_ingress.held_req_q.valid &&
+                  g_port[p].u_ingress.sched_state_q inside {2, 3, 4} &&
+                  g_port[p].u_ingress.held_req_q.rewrite ==
+                  (g_port[p].u_ingress.sched_state_q == 4) &&
+                  g_port[p].u_ingress.held_dest_q == g_port[p].u_ingress.sched_dest_q);
+        end
+        if (g_port[p].u_ingress.held_q && g_port[p].u_ingress.held_req_q.cls == ClassBestEffort) begin
+          OwnHeldBestEffort :
+          assert (g_port[p].u_ingress.held_req_q.valid && g_port[p].u_ingress.be_state_q == 3 &&
+                  !g_port[p].u_ingress.held_req_q.rewrite &&
+                  g_port[p].u_ingress.held_dest_q == g_port[p].u_ingress.be_dest_q);
+        end
+      end
+
       // pool segment holders
       if (checking && Check[5]) begin
         if (wr_cmd[p].en && pool_bank(wr_cmd[p].bank) &&
