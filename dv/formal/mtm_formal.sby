@@ -9,8 +9,6 @@ banks_pdr banks pdr
 banks_pdr_ring1 banks pdr
 own_ind own ind
 own_ind_ring1 own ind
-own_bmc own ind
-own_bmc_ring1 own ind
 segs_bmc segs bmc
 segs_bmc_ring1 segs bmc
 grant_bmc grant bmc
@@ -55,10 +53,8 @@ order_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000010 
 order_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000010 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 banks_pdr: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000100 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
 own_ind: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
-own_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
 banks_pdr_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000100 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 own_ind_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
-own_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b10000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 segs_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00100000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
 segs_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00100000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 grant_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00001000 -G RingSize=0 -G Threshold=0 -G GrantBound=17 -f files.f --top mtm_formal_core
