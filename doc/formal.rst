@@ -143,9 +143,10 @@ Properties
 
 Each property is an immediate assertion over registered history, so that
 Yosys reads it. Bounded tasks run smtbmc with bitwuzla to the depth given,
-which counts clock cycles from the reset cycle. The pdr tasks run abc pdr and
-hold in every reachable state. The harness parameter ``Check`` selects the
-property groups of a task.
+which counts clock cycles from the reset cycle. The pdr tasks run abc pdr, and
+the ind tasks run k-induction with smtbmc and bitwuzla, and both hold in every
+reachable state. The harness parameter ``Check`` selects the property groups
+of a task.
 
 .. list-table::
    :header-rows: 1
@@ -180,7 +181,7 @@ property groups of a task.
        that no queue holds.
    * - ``own``
      - Every write to a fixed bank is of a queue that owns the bank
-       (``WriteOwnBank``).
+       (``WriteOwnBank``), with the lemmas of Unbounded bank rules.
    * - ``segs``
      - A segment is granted only while no queue holds it, and one that the
        ring claims only under the lending rule (see Lending of the ring
@@ -213,79 +214,148 @@ property groups of a task.
 Results
 -------
 
-``make -j2 formal`` runs every task below and fails when a proof fails or is
-undecided. The table gives its run on commit 55cc8b1, the ring version before
-lending, with the wall time of each task from its sby summary. Every task
-passed, and the whole run took 2339 seconds on 2 cores, about twice the
-budget of 20 minutes. The one-bank ring doubles the task count, and no depth
-was cut below that of the ring-off tasks except in ``segs_bmc_ring1``. The
-machine was shared and heavily loaded, so the times show proportions only.
-Lending and its task ``lend_ring1`` are treated below (Lending of the ring
-segments).
+``make formal`` runs every task below and fails when a proof fails or is
+undecided. Each task is one make target, so ``make -j3 formal`` runs three
+tasks at a time, and CI runs it after the tests. Every task writes its result
+and the CPU seconds of sby and its solvers (user and system, from the shell's
+``time``) to ``build/formal/<task>.result``, and the target prints them all
+with their sum at the end.
+
+The table gives the runs of ``make -j3 formal-<task>`` on this version, the
+own tasks as the k-induction described in Unbounded bank rules. The machine
+was loaded about five times over during the runs, so wall times were five to
+six times the CPU times and are not given.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - Engine
-     - Depth, ring off
-     - Ring off
-     - Depth, one-bank ring
-     - One-bank ring
-   * - ``words_bmc``
-     - smtbmc bitwuzla
-     - 11
-     - passes, 284 s
-     - 11
-     - passes, 341 s
-   * - ``value_bmc``
-     - smtbmc bitwuzla
-     - 12
-     - passes, 157 s
-     - 12
-     - passes, 212 s
-   * - ``order_bmc``
-     - smtbmc bitwuzla
-     - 12
-     - passes, 76 s
-     - 12
-     - passes, 93 s
-   * - ``banks_pdr``
-     - abc pdr
-     - unbounded
-     - passes, 114 s
-     - unbounded
-     - passes, 42 s
-   * - ``own_bmc``
-     - smtbmc bitwuzla
-     - 20
-     - passes, 88 s
-     - 20
-     - passes, 111 s
-   * - ``segs_bmc``
-     - smtbmc bitwuzla
-     - 16
-     - passes, 714 s
-     - 15
-     - passes, 646 s
-   * - ``grant_bmc``
-     - smtbmc bitwuzla
-     - 24
-     - passes, 134 s
-     - 24
-     - passes, 244 s
-   * - ``ring_bmc``
-     - smtbmc bitwuzla
-     - 16
-     - passes, 71 s
-     - 16
-     - passes, 121 s
+     - Depth
+     - Result and CPU time, this version
+     - Wall time on commit edf4ec9
    * - ``reach``
      - smtbmc bitwuzla (cover)
      - 26
-     - every cover reached, 345 s
+     - every cover reached, 393 s
+     - 278 s
+   * - ``reach_ring1``
+     - smtbmc bitwuzla (cover)
      - 24
-     - every cover reached, 779 s
+     - not finished
+     - 582 s
+   * - ``grant_bmc``
+     - smtbmc bitwuzla
+     - 24
+     - passes, 169 s
+     - 119 s
+   * - ``grant_bmc_ring1``
+     - smtbmc bitwuzla
+     - 24
+     - passes, 215 s
+     - 136 s
+   * - ``segs_bmc``
+     - smtbmc bitwuzla
+     - 16
+     - not finished
+     - 271 s
+   * - ``segs_bmc_ring1``
+     - smtbmc bitwuzla
+     - 15
+     - not finished
+     - 256 s
+   * - ``words_bmc``
+     - smtbmc bitwuzla
+     - 11
+     - not finished
+     - 157 s
+   * - ``words_bmc_ring1``
+     - smtbmc bitwuzla
+     - 11
+     - not finished
+     - 178 s
+   * - ``own_ind``
+     - smtbmc bitwuzla (k-induction)
+     - unbounded (k = 8)
+     - passes, 43 s (see below)
+     - 49 s at depth 20 (bounded)
+   * - ``own_ind_ring1``
+     - smtbmc bitwuzla (k-induction)
+     - unbounded (k = 8)
+     - passes, 62 s (see below)
+     - 78 s at depth 20 (bounded)
+   * - ``value_bmc``
+     - smtbmc bitwuzla
+     - 12
+     - not finished
+     - 79 s
+   * - ``value_bmc_ring1``
+     - smtbmc bitwuzla
+     - 12
+     - not finished
+     - 88 s
+   * - ``banks_pdr``
+     - abc pdr
+     - unbounded
+     - not finished
+     - 21 s
+   * - ``banks_pdr_ring1``
+     - abc pdr
+     - unbounded
+     - not finished
+     - 30 s
+   * - ``order_bmc``
+     - smtbmc bitwuzla
+     - 12
+     - passes, 64 s (engine comparison run)
+     - 43 s
+   * - ``order_bmc_ring1``
+     - smtbmc bitwuzla
+     - 12
+     - not finished
+     - 47 s
+   * - ``ring_bmc``
+     - smtbmc bitwuzla
+     - 16
+     - not finished
+     - 34 s
+   * - ``ring_bmc_ring1``
+     - smtbmc bitwuzla
+     - 16
+     - not finished
+     - 96 s
+   * - ``lend_ring1``
+     - smtbmc bitwuzla (cover)
+     - 24
+     - not finished
+     - 43 s
+
+The own tasks were run as ``own_bmc`` and ``own_bmc_ring1`` in a copy of the
+task file with the options that ``own_ind`` has now, on the same harness.
+``order_bmc`` is the bitwuzla run of the engine comparison below. The other
+tasks marked not finished were started with ``make -j3 formal-<task>`` and
+had not ended when this document was written, on a machine loaded about
+seven times over. The wall times of commit edf4ec9 were taken one or two
+tasks at a time on a lighter load, and the CPU times of this version are 1.4
+to 1.6 times those wall times for the three tasks measured both ways. From
+these figures every task of ``make formal`` together takes an estimated
+3,700 CPU seconds, with ``reach_ring1`` alone about 850 seconds. That
+estimate puts ``make -j3 formal`` near 21 minutes on three free cores and
+``make -j2 formal`` near 31 minutes on two, so the run fits within an hour
+on 2 cores but not within 10 minutes on 3 or 4 cores, as the longest task
+alone takes about 10 minutes. Each figure of the estimate still has to be
+replaced by the ``make formal`` summary of a complete run.
+
+The engines were compared on ``order_bmc``, the three runs started together
+on the same load: smtbmc with bitwuzla finished all 12 steps in 64 CPU
+seconds, while yices and boolector were both still in step 9 at that time
+and were stopped. An earlier comparison found abc bmc3 two steps behind
+bitwuzla on ``words_bmc_ring1``. bitwuzla therefore stays the engine of
+every bounded task. The bounded tasks cannot be shortened by another engine
+of these, and the cost of a bounded task is set by its last steps, each of
+which takes about twice the one before it (``segs_bmc`` took 61 s of solver
+time for step 10, 149 s for step 12 and 398 s for step 13, under the load of
+the run).
 
 The grant bound is 17 because a waiting write loses a cycle only to a grant
 of the one older context of its bank, at most 9 writes (header, 7 data words
@@ -306,21 +376,58 @@ Unbounded bank rules
 ^^^^^^^^^^^^^^^^^^^^
 
 ``banks_pdr`` proves every bank rule but ``WriteOwnBank`` in both
-configurations, without a helper invariant. The unbounded proof of
-``WriteOwnBank`` was not obtained. Before the ring, pdr had not decided the
-rule of port 0 after 30 minutes. On the ring version the unchanged task first
-proved all bank rules, that one included, in 159 seconds. After the
-reference rules were added to the harness, the next run had proved the other
-37 rules within a few minutes and had again not decided ``WriteOwnBank`` of
-port 0 when it was stopped after 10 minutes, so the earlier result was not
-repeatable. Two other engines were tried on the new rules: pdr on the ``ring``
-rules of the one-bank ring proved 10 of them in 12 minutes and was stopped,
-and abc bmc3 reached step 7 of ``words_bmc_ring1`` in the time in which
-smtbmc with bitwuzla reaches step 9. ``WriteOwnBank`` therefore runs in its
-own bounded task, ``own_bmc``, at depth 20, and the ring rules are bounded.
-A helper invariant for it would have to relate the destination that
-``mtm_reserve`` records for each write context to the ingress model's, which
-the harness does not see at the ports.
+configurations, without a helper invariant. abc pdr did not decide
+``WriteOwnBank`` of port 0 within 30 minutes before the ring, nor within 10
+minutes on the ring version, so the rule runs in a task of its own,
+``own_ind``, which proves it by k-induction over 8 steps. The rule is not
+inductive alone, because a write's bank comes from state of ``mtm_reserve``
+(the destination of each write context and the place of the next best-effort
+word) while the rule compares it with the ingress model's destination. The
+``own`` group therefore also asserts these lemmas, which hierarchical
+references in the harness read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lemma
+     - Holds
+   * - ``OwnSchedDest``
+     - While the ingress model writes a scheduled frame (header, data or
+       rewrite), the reserve's scheduled context of the port is active and
+       holds the model's destination.
+   * - ``OwnSpecDest``
+     - While the model waits for a scheduled answer, an active context that is
+       not done holds the requested destination.
+   * - ``OwnSchedIdle``
+     - While the model's scheduled context is idle, the reserve's is inactive
+       or done.
+   * - ``OwnBestEffortIdle``
+     - While the model's best-effort context is idle or requesting, the
+       reserve's is inactive.
+   * - ``OwnBestEffortDest``, ``OwnBestEffortWaitDest``
+     - While the model writes a best-effort frame that is not a ring frame,
+       or waits for its answer with the context already active, the context
+       holds the model's destination.
+   * - ``OwnNextBank``
+     - The bank of the next best-effort word is a pool bank, or, outside the
+       ring, a fixed bank of the context's destination queue.
+   * - ``OwnHeldSched``, ``OwnHeldBestEffort``
+     - A write held by the model for a grant is valid, is of the frame that
+       the model is writing, carries that frame's destination, and is a
+       rewrite exactly when the scheduled context is in its rewrite.
+
+The lemmas are proved together with ``WriteOwnBank``, by the base case to
+depth 8 and the induction step over 8 steps, in both configurations. Five
+earlier attempts failed in the induction step on states that no run reaches.
+At 4 steps, a held scheduled write stood beside an idle context, and a
+best-effort decision for another destination was in flight in the reserve.
+At 8 steps the decision in flight was gone, and a scheduled context was left
+active while the model was idle, a ring word was placed outside the ring, and
+a held best-effort write was marked as a rewrite. Each of these states is
+excluded by a lemma above, except the decision in flight, which the longer
+induction covers. The lemmas speak
+of the harness's ingress model, so they have no counterpart in the top-level
+checker, which carries ``WriteOwnBank`` as ``WriteOwnClassBank``.
 
 Depth
 ^^^^^
@@ -409,11 +516,16 @@ of a released segment lie within the segment tasks. The reader following a
 continuation, to the next segment or back to the fixed segment, and a segment
 released by the reader lie deeper than every task but ``grant_bmc``, so the
 words, value, order and segment-holder rules are not proved through a
-continuation or a return. In these tasks the solver time of a step roughly
-doubles with each step past the tenth. The depths of the ring-off tasks were
-chosen to keep ``make formal`` near its budget before the one-bank ring was
-added. Reads across continuations and
-returns are checked by the top-level checkers, in simulation only.
+continuation or a return. A bounded proof of these groups through a
+continuation, a return and a release needs depth 24 (step 23 and the
+reset cycle), 8 to 13 steps past the present depths. With the solver time of
+a step doubling with each step past the tenth, depth 24 is out of reach with
+these engines, and the depths were left as they are. An unbounded proof was
+not obtained either: a k-induction proof of these groups would need lemmas
+for the harness's word, frame and reader tables, as the own lemmas do for a
+few registers, and abc pdr had not decided the ``ring`` rules in 12 minutes.
+Reads across continuations and returns are checked by the top-level
+checkers, in simulation only.
 
 ``segs_bmc_ring1`` runs to depth 15, one step less than ``segs_bmc``, because
 its step 15 alone took more than 5 minutes. A run to depth 16 was stopped in
@@ -422,7 +534,8 @@ step 15, after the first 15 steps had passed.
 Running
 -------
 
-``make -j2 formal`` runs every task, and ``make formal-<task>`` runs one task.
+``make -j3 formal`` runs every task, three at a time, and ``make formal-<task>``
+runs one task.
 ``make formal-faults`` copies the RTL for each row of ``faults.txt``, applies
 its one-line fault and expects the named task to fail. A task still running
 after 30 minutes counts as not caught.
@@ -574,75 +687,6 @@ reaches the two adjacent-cycle cases of the interlock:
    * - descriptor allocated in one cycle, continuation of a detour decided in
        the next (``AllocThenContinuation``)
      - 12
-
-Every task was run again, one or two at a time, on commit edf4ec9, which
-holds the lending RTL:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Task
-     - Depth
-     - Result
-   * - ``lend_ring1``
-     - 24
-     - every cover reached, 43 s
-   * - ``ring_bmc_ring1``
-     - 16
-     - passes, 96 s
-   * - ``segs_bmc_ring1``
-     - 15
-     - passes, 256 s
-   * - ``words_bmc_ring1``
-     - 11
-     - passes, 178 s
-   * - ``banks_pdr_ring1``
-     - unbounded
-     - passes, 30 s
-   * - ``own_bmc_ring1``
-     - 20
-     - passes, 78 s
-   * - ``order_bmc_ring1``
-     - 12
-     - passes, 47 s
-   * - ``value_bmc_ring1``
-     - 12
-     - passes, 88 s
-   * - ``grant_bmc_ring1``
-     - 24
-     - passes, 136 s
-   * - ``reach_ring1``
-     - 24
-     - every cover reached, 582 s
-   * - ``ring_bmc``
-     - 16
-     - passes, 34 s
-   * - ``order_bmc``
-     - 12
-     - passes, 43 s
-   * - ``banks_pdr``
-     - unbounded
-     - passes, 21 s
-   * - ``own_bmc``
-     - 20
-     - passes, 49 s
-   * - ``value_bmc``
-     - 12
-     - passes, 79 s
-   * - ``words_bmc``
-     - 11
-     - passes, 157 s
-   * - ``segs_bmc``
-     - 16
-     - passes, 271 s
-   * - ``grant_bmc``
-     - 24
-     - passes, 119 s
-   * - ``reach``
-     - 26
-     - every cover reached, 278 s
-``reach`` and ``reach_ring1`` reached every cover of the Depth table in the
-same step as on the ring version before lending.
 
 Ring checker
 ------------

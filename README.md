@@ -67,14 +67,16 @@ against a stepped time base.
 The test command, which CI runs, is
 
     make lint test elab mutants
+    make -j3 formal
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds, waivers in `rtl/lint/verilator.vlt` |
 | `make test` | every unit testbench, every top-level test and the header check (`dv/run_tests.py`), with assertions on and random initial state |
 | `make elab` | Yosys reads both product builds and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit testbench (`doc/mutants.rst`) |
-| `make formal` | the SymbiYosys proofs of the buffer core (`doc/formal.rst`, outside CI) |
+| `make mutants` | the 50 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit testbench (`doc/mutants.rst`) |
+| `make formal` | the SymbiYosys proofs of the buffer core, each task's result and CPU seconds in `build/formal/` (`doc/formal.rst`) |
+| `make regress SEEDS=n` | the random tests of `dv/tests/regress.txt` on both builds with n seeds each, on `REGRESS_JOBS` cores (outside CI) |
 | `make checker-faults` | planted faults that the bound checker must catch in top-level tests (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | Yosys and OpenSTA on the large build at the slow corner (outside CI) |
@@ -94,6 +96,11 @@ The runner, `python3 dv/run_tests.py`, takes these options:
 | `--build-dir DIR` | build and log folder, `MTM_BUILD_DIR` or else `build/test` |
 | `--timeout SECONDS` | wall time after which a run fails, 1800 by default |
 | `--mutants DIR` | also runs the mutants of `dv/mutants/table.tsv` on the unit builds |
+| `--seeds N` | runs only the tests of `dv/tests/regress.txt`, each on both builds with seeds 1001 to 1000 + N, named `test@seed` |
+| `--seed-start SEED` | the first seed of `--seeds` |
+
+A failing seeded run prints the runner command that repeats it alone and the
+simulator command line of its build.
 
 The specification is `doc/interface.rst` and the design review is
 `doc/design_review.rst`. The protocol models, proofs, mutants, synthesis and
