@@ -232,12 +232,12 @@ six times the CPU times and are not given.
    * - Task
      - Engine
      - Depth
-     - Result and CPU time, this version
+     - Result and CPU time (user, system), this version
      - Wall time on commit edf4ec9
    * - ``reach``
      - smtbmc bitwuzla (cover)
      - 26
-     - every cover reached, 393 s
+     - every cover reached, 390 s, 3 s
      - 278 s
    * - ``reach_ring1``
      - smtbmc bitwuzla (cover)
@@ -247,12 +247,12 @@ six times the CPU times and are not given.
    * - ``grant_bmc``
      - smtbmc bitwuzla
      - 24
-     - passes, 169 s
+     - passes, 167 s, 2 s
      - 119 s
    * - ``grant_bmc_ring1``
      - smtbmc bitwuzla
      - 24
-     - passes, 215 s
+     - passes, 212 s, 3 s
      - 136 s
    * - ``segs_bmc``
      - smtbmc bitwuzla
@@ -277,12 +277,12 @@ six times the CPU times and are not given.
    * - ``own_ind``
      - smtbmc bitwuzla (k-induction)
      - unbounded (k = 8)
-     - passes, 43 s (see below)
+     - passes, 53 s, 290 s
      - 49 s at depth 20 (bounded)
    * - ``own_ind_ring1``
      - smtbmc bitwuzla (k-induction)
      - unbounded (k = 8)
-     - passes, 62 s (see below)
+     - passes, 69 s, 227 s
      - 78 s at depth 20 (bounded)
    * - ``value_bmc``
      - smtbmc bitwuzla
@@ -297,7 +297,7 @@ six times the CPU times and are not given.
    * - ``banks_pdr``
      - abc pdr
      - unbounded
-     - not finished
+     - passes, 33 s, 1 s
      - 21 s
    * - ``banks_pdr_ring1``
      - abc pdr
@@ -307,7 +307,7 @@ six times the CPU times and are not given.
    * - ``order_bmc``
      - smtbmc bitwuzla
      - 12
-     - passes, 64 s (engine comparison run)
+     - passes, 62 s, 305 s
      - 43 s
    * - ``order_bmc_ring1``
      - smtbmc bitwuzla
@@ -330,16 +330,19 @@ six times the CPU times and are not given.
      - not finished
      - 43 s
 
-The own tasks were run as ``own_bmc`` and ``own_bmc_ring1`` in a copy of the
-task file with the options that ``own_ind`` has now, on the same harness.
-``order_bmc`` is the bitwuzla run of the engine comparison below. The other
-tasks marked not finished were started with ``make -j3 formal-<task>`` and
+The tasks ``own_ind``, ``own_ind_ring1`` and ``order_bmc`` ran while the
+machine was loaded about seven times over, and each took between 227 and 305
+seconds of system time, against 1 to 3 seconds in the other tasks. Their user
+times match the earlier runs of the same proofs (41 s for ``own_ind``, 61 s
+for ``own_ind_ring1`` and 62 s for ``order_bmc``), so the user time is the
+figure to plan with. The tasks marked not finished were started with
+``make -j3 formal-<task>`` and
 had not ended when this document was written, on a machine loaded about
 seven times over. The wall times of commit edf4ec9 were taken one or two
 tasks at a time on a lighter load, and the CPU times of this version are 1.4
 to 1.6 times those wall times for the three tasks measured both ways. From
 these figures every task of ``make formal`` together takes an estimated
-3,700 CPU seconds, with ``reach_ring1`` alone about 850 seconds. That
+3,700 CPU seconds of user time, with ``reach_ring1`` alone about 850 seconds. That
 estimate puts ``make -j3 formal`` near 21 minutes on three free cores and
 ``make -j2 formal`` near 31 minutes on two, so the run fits within an hour
 on 2 cores but not within 10 minutes on 3 or 4 cores, as the longest task
