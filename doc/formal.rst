@@ -287,7 +287,7 @@ six times the CPU times and are not given.
    * - ``value_bmc``
      - smtbmc bitwuzla
      - 12
-     - not finished
+     - passes, 111 s, 1 s
      - 79 s
    * - ``value_bmc_ring1``
      - smtbmc bitwuzla
@@ -302,7 +302,7 @@ six times the CPU times and are not given.
    * - ``banks_pdr_ring1``
      - abc pdr
      - unbounded
-     - not finished
+     - passes, 59 s, 1 s
      - 30 s
    * - ``order_bmc``
      - smtbmc bitwuzla
@@ -312,22 +312,22 @@ six times the CPU times and are not given.
    * - ``order_bmc_ring1``
      - smtbmc bitwuzla
      - 12
-     - not finished
+     - passes, 70 s, 1 s
      - 47 s
    * - ``ring_bmc``
      - smtbmc bitwuzla
      - 16
-     - not finished
+     - passes, 44 s, 1 s
      - 34 s
    * - ``ring_bmc_ring1``
      - smtbmc bitwuzla
      - 16
-     - not finished
+     - passes, 104 s, 1 s
      - 96 s
    * - ``lend_ring1``
      - smtbmc bitwuzla (cover)
      - 24
-     - not finished
+     - every cover reached, 40 s, 1 s
      - 43 s
 
 The tasks ``own_ind``, ``own_ind_ring1`` and ``order_bmc`` ran while the
@@ -339,15 +339,16 @@ figure to plan with. The tasks marked not finished were started with
 ``make -j3 formal-<task>`` and
 had not ended when this document was written, on a machine loaded about
 seven times over. The wall times of commit edf4ec9 were taken one or two
-tasks at a time on a lighter load, and the CPU times of this version are 1.4
-to 1.6 times those wall times for the three tasks measured both ways. From
-these figures every task of ``make formal`` together takes an estimated
-3,700 CPU seconds of user time, with ``reach_ring1`` alone about 850 seconds. That
-estimate puts ``make -j3 formal`` near 21 minutes on three free cores and
-``make -j2 formal`` near 31 minutes on two, so the run fits within an hour
-on 2 cores but not within 10 minutes on 3 or 4 cores, as the longest task
-alone takes about 10 minutes. Each figure of the estimate still has to be
-replaced by the ``make formal`` summary of a complete run.
+tasks at a time on a lighter load. For the 11 tasks measured both ways, the
+user time of this version is 1.4 times that wall time on their sum (0.9 to
+2.0 times task by task). Taking the measured user times, and 1.4 times the
+edf4ec9 wall time for each task not finished, every task of ``make formal``
+together takes an estimated 3,600 CPU seconds, with ``reach_ring1`` alone
+about 820 seconds. That estimate puts ``make -j3 formal`` near 20 minutes on
+three free cores and ``make -j2 formal`` near 30 minutes on two, so the run
+fits within an hour on 2 cores but not within 10 minutes on 3 or 4 cores,
+because the longest task alone takes about 14 minutes. The estimate still has
+to be replaced by the ``make formal`` summary of a complete run.
 
 The engines were compared on ``order_bmc``, the three runs started together
 on the same load: smtbmc with bitwuzla finished all 12 steps in 64 CPU
