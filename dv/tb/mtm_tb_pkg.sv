@@ -786,6 +786,19 @@ package mtm_tb_pkg;
     int fixed_before;
     int chain_return;
     longint end_cycle = -1;
+    longint decided_by = -1;
+  endclass
+
+  // drop and frame_in counters of one ingress port and POOL_STATUS, read in turn, with the
+  // cycle the first read was asked for and the cycle the last one returned
+  class mtm_drop_sample;
+    longint asked;
+    longint returned;
+    int staging_full;
+    int pool_full;
+    int be_full;
+    int frame_in;
+    int in_use;
   endclass
 
   class mtm_pool_chain;
@@ -1445,6 +1458,106 @@ package mtm_tb_pkg;
       status_high = high;
     endfunction
 
+    // Outcomes fixed whatever the order of decisions. A queue holding U words has at least
+    // SegWords - U fixed free words, so a frame of W words with U + W <= SegWords is placed in every
+    // state of the queue. With the pool disabled the queue stays in its fixed segment, so a frame
+    // is placed exactly when U + W <= SegWords, and a drop counts as be_full.
+    // A frame is decided after its ready cycle and before the bound a test has set, before its
+    // first egress beat when sent, and before the next frame of its port that was sent. Frames
+    // that leave an egress ahead of a frame were reserved before it. A frame is surely held
+    // while its egress has not presented the frame ahead of it, and may be held until
+    // ReleaseSlack cycles after its last beat has left.
+    function void check_room();
+      mtm_pool_frame queue_frames[NumPorts][$];
+      mtm_pool_frame port_frames[NumPorts][$];
+      mtm_pool_frame sent[$];
+      longint ahead_start[int unsigned];
+      longint bound[int unsigned];
+      longint next_decided;
+      longint first_ready;
+      longint latest;
+      bit pool_off;
+      int high;
+      int low;
+      int checked_drops;
+      int checked_sent;
+
+      first_ready = -1;
+      foreach (by_id[id]) begin
+        mtm_pool_frame f = by_id[id];
+        if (f.e.mc != null || f.e.cls) continue;
+        queue_frames[f.queue].push_back(f);
+        port_frames[f.src].push_back(f);
+        if (first_ready < 0 || f.ready < first_ready) first_ready = f.ready;
+      end
+      if (first_ready < 0) return;
+
+      // decision bounds
+      for (int p = 0; p < NumPorts; p++) begin
+        port_frames[p].sort(f) with (f.ready);
+        next_decided = now;
+        for (int i = port_frames[p].size() - 1; i >= 0; i--) begin
+          mtm_pool_frame f = port_frames[p][i];
+          if (f.e.delivered && f.e.first_valid < next_decided) next_decided = f.e.first_valid;
+          if (f.decided_by >= 0 && f.decided_by < next_decided) next_decided = f.decided_by;
+          bound[f.e.id] = next_decided;
+        end
+      end
+
+      // egress order and the first beat of the frame ahead
+      for (int q = 0; q < NumPorts; q++) begin
+        foreach (queue_frames[q][i]) if (queue_frames[q][i].e.delivered) sent.push_back(queue_frames[q][i]);
+        sent.sort(f) with (f.e.first_valid);
+        foreach (sent[i]) ahead_start[sent[i].e.id] = (i > 0) ? sent[i-1].e.first_valid : -1;
+        sent.delete();
+        queue_frames[q].sort(f) with (f.ready);
+      end
+
+      checked_drops = 0;
+      checked_sent = 0;
+      for (int q = 0; q < NumPorts; q++) begin
+        foreach (queue_frames[q][i]) begin
+          mtm_pool_frame f = queue_frames[q][i];
+          latest = bound[f.e.id];
+          pool_off = 1;
+          foreach (cfg_time[c]) if (cfg_enable[c] && config_in_window(c, first_ready, latest)) pool_off = 0;
+
+          // words that may be held when a dropped frame is decided
+          if (!f.e.delivered) begin
+            high = 0;
+            foreach (queue_frames[q][j]) begin
+              mtm_pool_frame g = queue_frames[q][j];
+              if (g.ready > latest) break;
+              if (g == f || !g.e.delivered || (g.src == f.src && g.ready > f.ready)) continue;
+              if (g.end_cycle < 0 || g.end_cycle + ReleaseSlack >= f.ready) high += g.words;
+            end
+            if (high + f.words <= SegWords) begin
+              if (!f.e.must_place) must_place++;
+              f.e.must_place = 1;
+            end
+            checked_drops++;
+            if (pool_off) f.e.drop_causes = 2;
+            continue;
+          end
+
+          // words surely held when a frame sent with the pool disabled is decided
+          if (!pool_off) continue;
+          low = 0;
+          foreach (queue_frames[q][j]) begin
+            mtm_pool_frame g = queue_frames[q][j];
+            if (g == f || !g.e.delivered || g.e.first_valid >= f.e.first_valid) continue;
+            if (ahead_start[g.e.id] > latest + 2) low += g.words;
+          end
+          checked_sent++;
+          if (low + f.words > SegWords)
+            mtm_log::error($sformatf("%0s was sent with the pool disabled, yet its queue held at least %0d words",
+                                     f.e.describe(), low));
+        end
+      end
+      mtm_log::info($sformatf("pool rules whatever the order: %0d dropped and %0d sent frames checked",
+                              checked_drops, checked_sent));
+    endfunction
+
     function string summary();
       return $sformatf(
           "pool model: %0d decisions exact, %0d free, %0d not decided (order or queue unknown), %0d frames must be placed, %0d must be dropped",
@@ -2004,6 +2117,7 @@ package mtm_tb_pkg;
       int mc_missing;
 
       pool.flush();
+      if (!pool.strict && mc_all.size() == 0) pool.check_room();
       check_merge_order();
       foreach (missing_be[p]) begin
         place_missing[p] = 0;

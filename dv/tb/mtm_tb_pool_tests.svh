@@ -662,6 +662,230 @@
     end
   endtask
 
+  // drop counters of every port, read in turn while hot-spot traffic runs
+  mtm_drop_sample drop_samples[NumPorts][$];
+  bit drop_polling;
+
+  task automatic poll_drops();
+    word_t data;
+    mtm_drop_sample sample;
+    while (drop_polling) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        sample = new();
+        sample.asked = env.now;
+        reg_read(counter_addr(1'b0, p, CntStagingFull), data);
+        sample.staging_full = int'(data);
+        reg_read(counter_addr(1'b0, p, CntPoolFull), data);
+        sample.pool_full = int'(data);
+        reg_read(counter_addr(1'b0, p, CntBeFull), data);
+        sample.be_full = int'(data);
+        reg_read(counter_addr(1'b0, p, CntFrameIn), data);
+        sample.frame_in = int'(data);
+        reg_read(RegPoolStatus, data);
+        sample.in_use = int'(data[5:0]);
+        sample.returned = env.now;
+        drop_samples[p].push_back(sample);
+      end
+    end
+  endtask
+
+  // output classes of a frame by the cycle of its last beat
+  localparam int ClassHot = 0;
+  localparam int ClassPrevious = 1;
+  localparam int ClassOther = 2;
+  // drop causes, the last one for drops the counters could not place
+  localparam int CauseStaging = 0;
+  localparam int CausePool = 1;
+  localparam int CauseBe = 2;
+  localparam int CauseUnknown = 3;
+
+  function automatic int output_class(longint cycle, int dst, int period);
+    int slot = int'(cycle / period);
+    if (dst == slot % NumPorts) return ClassHot;
+    if (slot > 0 && dst == (slot - 1) % NumPorts) return ClassPrevious;
+    return ClassOther;
+  endfunction
+
+  // The counters of a port are read in turn, so a drop is known to lie between two samples. A
+  // port's frames are decided in arrival order, so its k-th drop by be_full or pool_full is its
+  // k-th lost frame that staging kept. staging_full counts in the cycle two after the last beat.
+  // A port's k-th frame has been decided once the four counts less the lost later frames that
+  // staging may have dropped reach k, which bounds the decision cycle of every frame.
+  function automatic void hotspot_drops(string name, longint start, int period);
+    mtm_expect frames[$];
+    mtm_expect lost[$];
+    mtm_drop_sample samples[$];
+    mtm_drop_sample sample;
+    mtm_drop_sample earlier;
+    int cause[int unsigned];
+    int at[int unsigned];
+    int count[4][3];
+    longint bytes[4][3];
+    int uncertain;
+    int unplaced;
+    int next;
+    int later;
+    int total;
+    int s;
+    int k;
+    int step[3];
+    int candidates[$];
+    int order[$];
+    longint stored[NumPorts];
+    longint held_sum[3];
+    longint stored_sum[3];
+    longint beyond_sum[3];
+    longint queue_sum[3];
+    int exhausted[3];
+    int measured[3];
+    string cause_names[4] = '{"staging_full", "pool_full   ", "be_full     ", "unattributed"};
+
+    foreach (count[c, o]) begin
+      count[c][o] = 0;
+      bytes[c][o] = 0;
+    end
+    foreach (held_sum[c]) begin
+      held_sum[c] = 0;
+      stored_sum[c] = 0;
+      beyond_sum[c] = 0;
+      queue_sum[c] = 0;
+      exhausted[c] = 0;
+      measured[c] = 0;
+    end
+    uncertain = 0;
+    unplaced = 0;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      frames.delete();
+      lost.delete();
+      foreach (env.model.all[i])
+      if (!env.model.all[i].cls && env.model.all[i].mc == null && env.model.all[i].src == p)
+        frames.push_back(env.model.all[i]);
+      frames.sort(f) with (f.last_cycle);
+      foreach (frames[i]) if (!frames[i].delivered) lost.push_back(frames[i]);
+      samples = drop_samples[p];
+
+      // decision bounds
+      s = 0;
+      foreach (frames[i]) begin
+        k = i + 1;
+        while (s < samples.size()) begin
+          sample = samples[s];
+          total = sample.staging_full + sample.pool_full + sample.be_full + sample.frame_in;
+          later = 0;
+          foreach (lost[j])
+          if (lost[j].last_cycle > frames[i].last_cycle && lost[j].last_cycle <= sample.returned)
+            later++;
+          if (total - later >= k) break;
+          s++;
+        end
+        if (s < samples.size() && env.model.pool.by_id.exists(frames[i].id))
+          env.model.pool.by_id[frames[i].id].decided_by = samples[s].returned + 2;
+      end
+
+      // staging drops by the cycle of their last beat
+      for (int n = 1; n < samples.size(); n++) begin
+        earlier = samples[n-1];
+        sample = samples[n];
+        step[0] = sample.staging_full - earlier.staging_full;
+        if (step[0] == 0) continue;
+        candidates.delete();
+        foreach (lost[j])
+        if (!cause.exists(lost[j].id) && lost[j].last_cycle + 2 >= earlier.asked - 2 &&
+            lost[j].last_cycle + 2 <= sample.returned + 2)
+          candidates.push_back(j);
+        if (candidates.size() != step[0]) uncertain += step[0];
+        for (int c = 0; c < step[0] && c < candidates.size(); c++) begin
+          cause[lost[candidates[c]].id] = CauseStaging;
+          at[lost[candidates[c]].id] = n;
+        end
+      end
+
+      // decision drops in arrival order
+      order.delete();
+      foreach (lost[j]) if (!cause.exists(lost[j].id)) order.push_back(j);
+      next = 0;
+      for (int n = 1; n < samples.size(); n++) begin
+        earlier = samples[n-1];
+        sample = samples[n];
+        step[1] = sample.pool_full - earlier.pool_full;
+        step[2] = sample.be_full - earlier.be_full;
+        if (step[1] > 0 && step[2] > 0) uncertain += step[1] + step[2];
+        for (int c = CausePool; c <= CauseBe; c++) begin
+          for (int m = 0; m < step[c]; m++) begin
+            if (next < order.size()) begin
+              cause[lost[order[next]].id] = c;
+              at[lost[order[next]].id] = n;
+              next++;
+            end else begin
+              unplaced++;
+            end
+          end
+        end
+      end
+
+      foreach (lost[j]) begin
+        int c = cause.exists(lost[j].id) ? cause[lost[j].id] : CauseUnknown;
+        int o = output_class(lost[j].last_cycle - start, lost[j].dst, period);
+        count[c][o]++;
+        bytes[c][o] += lost[j].in_len;
+        if (c == CauseUnknown || c == CauseStaging) continue;
+
+        // storage held and words stored when the drop was counted
+        sample = samples[at[lost[j].id]];
+        foreach (stored[q]) stored[q] = 0;
+        foreach (env.model.all[i]) begin
+          mtm_expect g = env.model.all[i];
+          if (g.cls || g.mc != null || !g.delivered || g.last_cycle >= sample.returned) continue;
+          if (env.model.pool.by_id.exists(g.id) && env.model.pool.by_id[g.id].end_cycle > sample.returned)
+            stored[g.dst] += (g.in_len + WordBytes - 1) / WordBytes + 1;
+        end
+        measured[c]++;
+        held_sum[c] += longint'(sample.in_use) * SegWords;
+        if (sample.in_use == PoolSegs) exhausted[c]++;
+        foreach (stored[q]) begin
+          stored_sum[c] += stored[q];
+          if (stored[q] > SegWords) beyond_sum[c] += stored[q] - SegWords;
+        end
+        queue_sum[c] += stored[lost[j].dst];
+      end
+    end
+
+    $display("%0s drops                hot  previous     other     total  bytes lost", name);
+    for (int c = 0; c < 4; c++)
+      $display("%0s   %0s %9d %9d %9d %9d %11d", name, cause_names[c], count[c][ClassHot],
+               count[c][ClassPrevious], count[c][ClassOther],
+               count[c][ClassHot] + count[c][ClassPrevious] + count[c][ClassOther],
+               bytes[c][ClassHot] + bytes[c][ClassPrevious] + bytes[c][ClassOther]);
+    $display("%0s   drops whose cause or order the samples leave open: %0d, counts without a lost frame: %0d",
+             name, uncertain, unplaced);
+    for (int c = CausePool; c <= CauseBe; c++) begin
+      if (measured[c] == 0) continue;
+      $display("%0s   at %0s mean words: pool held %0d, stored %0d, stored beyond the fixed segments %0d, in the dropping queue %0d, pool exhausted at %0d of %0d",
+               name, (c == CausePool) ? "pool_full" : "be_full", held_sum[c] / measured[c], stored_sum[c] / measured[c],
+               beyond_sum[c] / measured[c], queue_sum[c] / measured[c], exhausted[c], measured[c]);
+    end
+  endfunction
+
+  // offered frames, one a line: cycle of the last beat from the start, input, output, bytes
+  function automatic void write_trace(string path, int weight, int period, int run, longint start);
+    int fd;
+    mtm_expect frames[$];
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      mtm_log::error($sformatf("cannot write the trace %0s", path));
+      return;
+    end
+    foreach (env.model.all[i])
+    if (!env.model.all[i].cls && env.model.all[i].mc == null) frames.push_back(env.model.all[i]);
+    frames.sort(f) with (f.last_cycle);
+    $fdisplay(fd, "# bias=%0d period=%0d ports=%0d cycles=%0d", weight, period, NumPorts, run);
+    foreach (frames[i])
+      $fdisplay(fd, "%0d %0d %0d %0d", frames[i].last_cycle - start, frames[i].src, frames[i].dst,
+                frames[i].in_len);
+    $fclose(fd);
+  endfunction
+
   // Hot-spot workload of Switch Architecture with Banked Multi-port Memory, section 4.2. Every
   // input sends best effort at full load with random lengths, the hot output weighs weight times
   // every other output and moves on every 5,000 cycles. The same traffic runs with the pool
@@ -682,8 +906,10 @@
     real byte_ratio;
     longint start;
     mtm_flow flow;
+    string trace;
+    string name;
 
-    run = 80000;
+    run = 200000;
     period = 5000;
     void'($value$plusargs("cycles=%d", run));
     plan_frames = run / 40 + 64;
@@ -701,8 +927,8 @@
         if (start_ring_size != RingSizeFull) reg_write(RegRingCfg, word_t'(start_ring_size));
       end
       pool_config(pass == 1, 717);
-      // the decision windows do not hold under this much contention, so only the counts are
-      // checked
+      // the decision windows do not hold under this much contention, so the exact decisions are
+      // not checked, only the outcomes that hold in any order (check_room)
       env.model.pool.strict = 0;
       mtm_traffic::hot_weight = weight;
       mtm_traffic::hot_port = 0;
@@ -715,6 +941,11 @@
         env.traffic[p].add(flow);
       end
 
+      foreach (drop_samples[p]) drop_samples[p].delete();
+      drop_polling = 1;
+      fork
+        poll_drops();
+      join_none
       start = env.now;
       while (env.now < start + longint'(run)) begin
         mtm_traffic::hot_port = int'((env.now - start) / period) % NumPorts;
@@ -723,7 +954,14 @@
       stop_traffic();
       drain();
       wait_cycles(100);
+      drop_polling = 0;
+      wait_cycles(400);
       expect_pool_status(0);
+
+      name = $sformatf("hotspot%0d pool %0s", weight, (pass == 1) ? "on" : "off");
+      hotspot_drops(name, start, period);
+      if (pass == 0 && $value$plusargs("hotspot_trace=%s", trace))
+        write_trace(trace, weight, period, run, start);
       check_counters();
       report_be_fate();
 
@@ -743,8 +981,8 @@
       end
       frame_loss[pass] = (offered[pass] > 0) ? real'(lost[pass]) / real'(offered[pass]) : 0.0;
       byte_loss[pass] = (offered_bytes[pass] > 0) ? real'(lost_bytes[pass]) / real'(offered_bytes[pass]) : 0.0;
-      $display("hotspot%0d pool %0s: %0d cycles, %0d frames offered, %0d lost", weight,
-               (pass == 1) ? "on" : "off", run, offered[pass], lost[pass]);
+      $display("%0s: %0d cycles, %0d frames offered, %0d lost, %0d bytes offered, %0d lost, ended at cycle %0d",
+               name, run, offered[pass], lost[pass], offered_bytes[pass], lost_bytes[pass], env.now);
     end
 
     frame_ratio = (frame_loss[0] > 0.0) ? frame_loss[1] / frame_loss[0] : 0.0;
@@ -753,7 +991,7 @@
         "HOTSPOT%0d %0d cycles per run: frame loss %.2f%% without pool, %.2f%% with pool, byte loss %.2f%% without, %.2f%% with, ratio %.3f (frames) %.3f (bytes)",
         weight, run, 100.0 * frame_loss[0], 100.0 * frame_loss[1], 100.0 * byte_loss[0],
         100.0 * byte_loss[1], frame_ratio, byte_ratio);
-    if (offered[0] == 0 || offered[1] != offered[0])
+    if (offered[0] == 0 || offered[1] != offered[0] || offered_bytes[1] != offered_bytes[0])
       mtm_log::error($sformatf("the two runs offered %0d and %0d frames", offered[0], offered[1]));
     if (frame_loss[1] > 0.5 * frame_loss[0])
       mtm_log::error($sformatf("loss with the pool %.2f%% is more than half of %.2f%% without it",
