@@ -14,6 +14,7 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
 include syn/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/tests/hotspot/hotspot.mk
 
 all: lint test elab
 
@@ -52,6 +53,7 @@ model:
 # formal: SymbiYosys proofs of the buffer core (rules in dv/formal/formal.mk), outside CI
 # synth: Yosys and OpenSTA on the large build (rules in syn/synth.mk), outside CI
 # mutants: one-line RTL faults against the unit tests (rules in dv/mutants/mutants.mk)
+# hotspot: hot-spot loss over seeds with the ideal-buffer replay (rules in dv/tests/hotspot/hotspot.mk), outside CI
 
 clean:
 	rm -rf $(BUILD_DIR)
