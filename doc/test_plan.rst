@@ -194,9 +194,12 @@ Top-level tests
        tests take at most four segments and run with the ring off only.
    * - ``hotspot4``, ``hotspot8``
      - the hot-spot workload of Switch Architecture with Banked Multi-port
-       Memory, section 4.2, with bias 4 and 8, the same traffic with the pool
-       disabled and enabled: loss with the pool at most half the loss without.
-       Both passes run with the ring at its reset size R = N.
+       Memory, section 4.2, with bias 4 and 8, 200,000 cycles at 100% input
+       load per pass, the same traffic with the pool disabled and enabled:
+       loss with the pool at most half the loss without, in frames. Both
+       passes run with the ring at its reset size R = N. The drop counters
+       and POOL_STATUS are read throughout, which places each lost frame
+       under its cause (see Hot-spot loss)
    * - ``ring_order``
      - unicast and multicast frames from several sources to shared
        destinations, every frame in reservation order at each egress
@@ -367,6 +370,40 @@ frame's counter is one its decision allows. The directed pool tests space
 their frames so that each decision is exact and compare it with a hand
 calculation. Under the random loads of ``uniform90`` and the hot-spot tests
 the write contention breaks the windows, so only the counts are checked there.
+
+The hot-spot tests set the model loose (``strict`` cleared), so every frame
+may be placed or dropped under either cause. This leaves unchecked under
+contention: which segment takes a frame (fixed, detour, continuation or
+return), the threshold comparison, the detour record limit, the lowest free
+segment, the cause of each drop with the pool enabled, and every decision
+that turns on the exact release position or the free-segment count. Only the
+per-port sums of staging_full, pool_full and be_full against the missing
+frames remain from the exact rules, and POOL_STATUS is checked against the
+model's loose bounds.
+
+Some outcomes do not depend on the order of decisions, and the model checks
+them in every loose run without multicast traffic (``check_room``):
+
+* A queue holding U words has at least 1024 - U fixed free words, because
+  every fixed word not released lies between its release and reservation
+  positions. A frame of W words with U + W <= 1024 is therefore placed in
+  every state of the queue, in its fixed segment, a pool segment or across
+  both. A lost frame for which this holds with U at its upper bound must be
+  counted as staging_full.
+* With the pool disabled the queue never leaves its fixed segment, so a frame
+  is placed exactly when U + W <= 1024. A frame that is sent must fit with U
+  at its lower bound, and a drop can only count as staging_full or be_full.
+
+The bounds use only what the ports show. A frame is decided after its last
+ingress beat and before its first egress beat. Its port's frames are decided
+in arrival order, so the decision of a port's k-th frame is bounded by the
+first counter sample in which frame_in, be_full, pool_full and staging_full
+together, less the later lost frames of the port that staging may have
+dropped, reach k. The egress reads frames in reservation order, so the frames
+sent ahead of a frame at its egress were reserved before it. A frame is
+surely held while its egress has not presented the frame ahead of it, and
+may be held until 8 cycles after its last beat has left. The bound on the
+read-ahead is the same as the model's.
 
 Ring decisions
 --------------

@@ -1,0 +1,280 @@
+Hot-spot loss
+=============
+
+The best-effort storage of the large build is one fixed segment of 1,024
+words per queue and a pool of 32 segments of 1,024 words, 32,768 words in
+all. The ring at its reset size claims 8 of these segments, but it lends
+them to the queues while it holds no frame, which is always the case under
+unicast traffic. The requirement taken from Switch Architecture with Banked
+Multi-port Memory, section 4.2, is that under its hot-spot traffic, at bias
+4 and at bias 8, the loss with the pool enabled is at most half the loss
+with the pool disabled. This document gives the measured loss, where it
+goes, and the loss of ideal buffers driven by the same offered traffic.
+
+Workload
+--------
+
+The tests ``hotspot4`` and ``hotspot8`` follow the simulation conditions of
+the paper (section 4.2, Table 1). Every input sends best-effort unicast
+frames back to back at 100% load, with lengths drawn uniformly from 64 to
+1,522 bytes. An input sends to the hot output with weight 4 or 8 and to
+every other output except its own with weight 1. The hot output moves to
+the next port every 5,000 cycles. Traffic runs for 200,000 cycles (the
+default of ``+cycles``), then the queues drain. The same frames are sent
+twice, first with ``POOL_CFG.ENABLE`` clear and then, after a reset, with it
+set. The threshold stays at its reset value of 717 (70%) and the ring at its
+reset size.
+
+Loss is the share of offered frames, and of offered bytes, that never leave
+the block. The test fails when the frame loss with the pool exceeds half the
+frame loss without it. ``make hotspot`` applies the same limit to bytes as
+well.
+
+Measurement
+-----------
+
+``make hotspot BIAS=b SEEDS=n`` builds the large top once, runs the test of
+bias b with ``+verilator+seed+1`` to ``+verilator+seed+n``, prints the
+frame and byte ratio of every seed and fails if any seed misses 0.5. The
+runs in CI keep their own seeds (99 and 100).
+
+While traffic runs the testbench reads, port after port, the ingress
+counters staging_full, pool_full, be_full and frame_in and then
+``POOL_STATUS``. A sweep over the 16 ports takes about 240 cycles. The
+frames of one ingress port are decided in arrival order, so the k-th
+pool_full or be_full event of a port belongs to its k-th lost frame that
+staging kept, and a staging_full event is counted two cycles after the last
+beat of its frame. A sample in which both pool_full and be_full moved
+leaves the order of its drops open, and the count of such drops is
+reported.
+
+A lost frame is classed by its output at the cycle of its last ingress beat:
+the hot output, the previous hot output, or any other output. At each drop
+the testbench records the pool words held (``POOL_STATUS`` x 1,024 from the
+same sample) and the words stored by the model's account: the words of every
+frame that arrived before the sample and left the block after it, summed
+over the queues, and the part of each queue's words beyond 1,024, which must
+lie in the pool.
+
+The test writes the offered trace (cycle of the last ingress beat, input,
+output, length in bytes) to ``build/hotspot/hotspot<b>_seed<n>.trace``, and
+``dv/tests/hotspot/ideal_buffer.py`` replays it. A frame enters the buffer
+at its last ingress beat if it fits, leaves its output in order at 1 Gb/s,
+taking (L + 20) x 8 ns on the wire (Frames on the wire of the interface
+specification), and gives back its ceil(L/4) + 1 words when its last byte
+has left. The script shares no code with the testbench or the RTL. Its
+variants are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60
+
+   * - Variant
+     - Buffer
+   * - a
+     - one buffer of 65,536 words shared by all queues
+   * - b
+     - 1,024 words per queue plus 32,768 pool words shared word by word
+   * - c
+     - 1,024 words per queue plus 32 pool segments of 1,024 words, under
+       the Placement and Release rules of the interface specification (a
+       frame spans at most two segments, rows already read in a segment are
+       not reused until it is released, an idle queue returns), taking a
+       segment only for a frame that does not fit in the fixed free words
+   * - c.spec
+     - as c, with the 70% threshold and at most four detour records
+   * - d, d.spec
+     - as c and c.spec with 64 pool segments of 512 words (one bank)
+   * - e
+     - no pool, 1,024 words per queue
+
+Results
+-------
+
+Drops by cause and output on seed 1, in frames
+(``make hotspot BIAS=8`` and ``make hotspot BIAS=4``, seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bias, pool
+     - Cause
+     - Hot
+     - Previous
+     - Other
+     - Total
+     - Bytes
+   * - 8, disabled
+     - be_full
+     - 1,502
+     - 350
+     - 255
+     - 2,107
+     - 2,012,227
+   * - 8, enabled
+     - pool_full
+     - 519
+     - 153
+     - 229
+     - 901
+     - 856,125
+   * - 8, enabled
+     - be_full
+     - 82
+     - 107
+     - 24
+     - 213
+     - 183,177
+   * - 4, disabled
+     - be_full
+     - 748
+     - 216
+     - 509
+     - 1,473
+     - 1,476,159
+   * - 4, enabled
+     - pool_full
+     - 144
+     - 68
+     - 293
+     - 505
+     - 517,647
+   * - 4, enabled
+     - be_full
+     - 20
+     - 36
+     - 35
+     - 91
+     - 78,884
+
+No frame was dropped as staging_full, and every counted drop was matched to
+a lost frame. The order of 2 drops at bias 8 with the pool is open between
+pool_full and be_full. Of 7,747 frames (6,114,549 bytes) offered, bias 8
+loses 27.20% of frames and 32.91% of bytes without the pool and 14.38% and
+17.00% with it, a ratio of 0.529 in frames and 0.516 in bytes. Bias 4 loses
+19.01% and 24.14% without the pool and 7.69% and 9.76% with it, a ratio of
+0.405 and 0.404.
+
+With the pool enabled, be_full can only come from a queue in its fixed
+segment that holds all four detour records and cannot take the frame in its
+fixed free words. The be_full drops therefore measure the record limit.
+
+Storage at the drops with the pool enabled, mean words over the drops of
+each cause (``make hotspot BIAS=8`` and ``make hotspot BIAS=4``, seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bias, cause
+     - Pool held
+     - Stored, all queues
+     - Stored beyond 1,024 per queue
+     - Stored in the dropping queue
+     - Samples with all 32 segments held
+   * - 8, pool_full
+     - 32,547
+     - 34,560
+     - 24,074
+     - 4,151
+     - 734 of 901
+   * - 8, be_full
+     - 32,162
+     - 34,105
+     - 23,491
+     - 6,015
+     - 131 of 213
+   * - 4, pool_full
+     - 32,445
+     - 33,446
+     - 21,110
+     - 2,812
+     - 373 of 505
+   * - 4, be_full
+     - 31,687
+     - 32,704
+     - 20,493
+     - 4,912
+     - 32 of 91
+
+``POOL_STATUS`` is read up to one sweep after the drop, so a segment
+released in between lowers the held figure, and a pool_full drop shows fewer
+than 32 segments in 167 of 901 cases at bias 8.
+
+Loss of the ideal buffers on the offered trace of seed 1, and the ratio to
+variant e (``make hotspot BIAS=8`` and ``make hotspot BIAS=4``, seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Bias 8 frames lost
+     - Bias 8 ratio, frames (bytes)
+     - Bias 4 frames lost
+     - Bias 4 ratio, frames (bytes)
+   * - a, shared 65,536 words
+     - 8.08%
+     - 0.315 (0.331)
+     - 1.79%
+     - 0.104 (0.100)
+   * - b, pool by the word
+     - 11.05%
+     - 0.431 (0.444)
+     - 4.01%
+     - 0.233 (0.235)
+   * - c, 1,024-word segments
+     - 13.27%
+     - 0.517 (0.516)
+     - 6.27%
+     - 0.364 (0.350)
+   * - c.spec, with threshold and records
+     - 13.72%
+     - 0.535 (0.511)
+     - 6.79%
+     - 0.394 (0.390)
+   * - d, 512-word segments
+     - 12.12%
+     - 0.472 (0.476)
+     - 5.12%
+     - 0.297 (0.298)
+   * - d.spec, with threshold and records
+     - 13.27%
+     - 0.517 (0.483)
+     - 6.20%
+     - 0.360 (0.334)
+   * - e, no pool
+     - 25.66%
+     - 1
+     - 17.23%
+     - 1
+   * - RTL, pool enabled against disabled
+     - 14.38%
+     - 0.529 (0.516)
+     - 7.69%
+     - 0.405 (0.404)
+
+Reading
+-------
+
+The RTL ratio is close to that of variant c.spec, the specification's own
+rules with ideal timing: 0.529 against 0.535 at bias 8, with the same split
+over outputs (601, 260 and 253 frames against 550, 267 and 246). The RTL
+loses 0.7 to 1.5 points more than the ideal replays in both passes, which
+the staging RAMs and the decision delay explain, but this hardly moves the
+ratio. The ratio is set by the placement rules and the storage they are
+given.
+
+At bias 8 the steps from the word-granular pool (b, 0.431) to 1,024-word
+segments (c, 0.517) and on to the threshold and the record limit (c.spec,
+0.535) show that segment granularity is the larger part of the miss. At the
+drops the pool holds about 32,500 words while the queues keep about 24,000
+words beyond their fixed segments, so up to a quarter of the held pool is
+rows of partly filled or already read segments. The policy adds about 0.02,
+and moves drops from the hot output to the previously hot ones through the
+record limit. The fixed segments themselves cost the step from a (0.315) to
+b (0.431), because a queue cannot lend its 1,024 fixed words.
+
+With the same storage, only the variants without 1,024-word segment
+granularity meet 0.5 at bias 8: the word-granular pool (b) and 512-word
+segments with a fixed-first policy (d). With the current 1,024-word segments
+no policy studied reaches it, as c with the fixed-first policy already gives
+0.517. Bias 4 meets the target in every variant.
