@@ -252,29 +252,101 @@ variant e (``make hotspot BIAS=8`` and ``make hotspot BIAS=4``, seed 1):
      - 7.69%
      - 0.405 (0.404)
 
+Ratios over seeds, with the ideal ratios of the same offered trace
+(``make hotspot BIAS=8`` on seeds 1 to 3, ``make hotspot BIAS=4`` on seed 1,
+and the CI runs of ``make test``, which write no trace):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Frames lost, pool disabled, enabled
+     - Ratio, frames (bytes)
+     - Ideal b
+     - Ideal c
+     - Ideal c.spec
+     - Ideal d
+     - Cycles
+   * - bias 8, seed 1
+     - 27.20%, 14.38%
+     - 0.529 (0.516)
+     - 0.431
+     - 0.517
+     - 0.535
+     - 0.472
+     - 431,782
+   * - bias 8, seed 2
+     - 25.86%, 12.50%
+     - 0.483 (0.477)
+     - 0.364
+     - 0.474
+     - 0.478
+     - 0.392
+     - 433,109
+   * - bias 8, seed 3
+     - 26.82%, 13.65%
+     - 0.509 (0.498)
+     - 0.397
+     - 0.496
+     - 0.524
+     - 0.441
+     - 429,412
+   * - bias 8, seed 100 (``hotspot8``)
+     - 26.89%, 13.81%
+     - 0.514 (0.504)
+     -
+     -
+     -
+     -
+     - 432,172
+   * - bias 4, seed 1
+     - 19.01%, 7.69%
+     - 0.405 (0.404)
+     - 0.233
+     - 0.364
+     - 0.394
+     - 0.297
+     - 425,067
+   * - bias 4, seed 99 (``hotspot4``)
+     - 18.35%, 6.03%
+     - 0.329 (0.322)
+     -
+     -
+     -
+     -
+     - 426,417
+
+The cycles are those of both passes with their drains. One pass pair takes
+about 370 CPU seconds of the simulator, well inside the test runner's
+1,800-second limit. Seeds 4 and 5 of bias 8 and seeds 2 to 5 of bias 4 have
+not been measured in this version.
+
 Reading
 -------
 
 The RTL ratio is close to that of variant c.spec, the specification's own
-rules with ideal timing: 0.529 against 0.535 at bias 8, with the same split
-over outputs (601, 260 and 253 frames against 550, 267 and 246). The RTL
+rules with ideal timing: 0.529 against 0.535 at bias 8 on seed 1, with the same split
+over outputs (601, 260 and 253 frames against 550, 267 and 246). On that seed the RTL
 loses 0.7 to 1.5 points more than the ideal replays in both passes, which
 the staging RAMs and the decision delay explain, but this hardly moves the
 ratio. The ratio is set by the placement rules and the storage they are
 given.
 
-At bias 8 the steps from the word-granular pool (b, 0.431) to 1,024-word
+At bias 8 on seed 1 the steps from the word-granular pool (b, 0.431) to 1,024-word
 segments (c, 0.517) and on to the threshold and the record limit (c.spec,
 0.535) show that segment granularity is the larger part of the miss. At the
 drops the pool holds about 32,500 words while the queues keep about 24,000
 words beyond their fixed segments, so up to a quarter of the held pool is
-rows of partly filled or already read segments. The policy adds about 0.02,
-and moves drops from the hot output to the previously hot ones through the
+rows of partly filled or already read segments. The threshold and the record
+limit add 0.004 to 0.028 over seeds 1 to 3, and move drops from the hot output to the previously hot ones through the
 record limit. The fixed segments themselves cost the step from a (0.315) to
 b (0.431), because a queue cannot lend its 1,024 fixed words.
 
-With the same storage, only the variants without 1,024-word segment
-granularity meet 0.5 at bias 8: the word-granular pool (b) and 512-word
-segments with a fixed-first policy (d). With the current 1,024-word segments
-no policy studied reaches it, as c with the fixed-first policy already gives
-0.517. Bias 4 meets the target in every variant.
+Over seeds 1 to 3 of bias 8 the RTL ratio lies between 0.483 and 0.529 and
+that of c.spec between 0.478 and 0.535, at most 0.015 apart on any seed.
+Because the ratio with 1,024-word segments sits at about 0.5 whatever the
+policy (c from 0.474 to 0.517), the target holds on some seeds and not on
+others, and ``make hotspot BIAS=8`` fails. With the same storage the
+word-granular pool (b, 0.364 to 0.431) and 512-word segments with the
+fixed-first policy (d, 0.392 to 0.472) meet it on every seed measured. Bias 4
+meets the target in every variant and every run.

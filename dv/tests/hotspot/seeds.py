@@ -73,6 +73,7 @@ def main():
     parser.add_argument("--no-build", action="store_true", help="use the existing binary")
     parser.add_argument("plusargs", nargs="*", help="more plusargs for every run, e.g. +cycles=N")
     opts = parser.parse_args()
+    sys.stdout.reconfigure(line_buffering=True)
     build_root = (ROOT / opts.build_dir).resolve()
     out = (ROOT / opts.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
