@@ -40,7 +40,7 @@ runs in CI keep their own seeds (99 and 100).
 
 While traffic runs the testbench reads, port after port, the ingress
 counters staging_full, pool_full, be_full and frame_in and then
-``POOL_STATUS``. A sweep over the 16 ports takes about 240 cycles. The
+``POOL_STATUS``, 80 register reads for a sweep over the 16 ports. The
 frames of one ingress port are decided in arrival order, so the k-th
 pool_full or be_full event of a port belongs to its k-th lost frame that
 staging kept, and a staging_full event is counted two cycles after the last
