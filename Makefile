@@ -9,7 +9,7 @@ PDK_ROOT ?= /opt/pdk
 SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test coverage elab model clean
 
 include syn/synth.mk
 include dv/formal/formal.mk
@@ -37,7 +37,15 @@ lint:
 
 # test: self-checking unit and top-level tests, with the mutants when both are goals
 test:
-	python3 dv/run_tests.py --build-dir $(BUILD_DIR)/test $(TEST_MUTANTS)
+	python3 dv/run_tests.py --build-dir $(BUILD_DIR)/test $(TEST_COVERAGE) $(TEST_MUTANTS)
+
+# coverage: the tests on counting builds, then lines, branches and cover points of the RTL.
+# With test also a goal, make test's own builds count, so every testbench is built once.
+ifneq ($(filter coverage,$(MAKECMDGOALS)),)
+TEST_COVERAGE := --coverage
+endif
+coverage: test
+	python3 dv/coverage/report.py $(BUILD_DIR)/test --out $(BUILD_DIR)/coverage.txt
 
 # elab: yosys reads the whole design, no latch, loop, undriven or multiply driven net
 elab:

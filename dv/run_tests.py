@@ -27,6 +27,9 @@ FUNCTION = re.compile(r"^\S.*\) \{$")
 TOP_FILES = {"large": "rtl/mtm_large.f", "small": "rtl/mtm_small.f"}
 BUILD_STEPS = (".verilate", ".compile", ".sequences", ".link")
 SECONDS_FILE = ROOT / "dv" / "tests" / "run_seconds.txt"
+# line, branch and cover-point counting, set by --coverage
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+coverage_on = False
 CYCLES = re.compile(r"\((\d+) cycles\)|^(?:ERROR )?cycle (\d+):", re.M)
 
 
@@ -143,7 +146,14 @@ def call(cmd, log, mode="w", timeout=None, **options):
 
 def verilate(obj, args, log):
     obj.mkdir(parents=True, exist_ok=True)
-    code, _, cpu = call(VERILATOR + args + ["-Mdir", str(obj), "-o", "sim"], log, cwd=ROOT)
+    flags = VERILATOR + (COVERAGE_FLAGS if coverage_on else [])
+    code, _, cpu = call(flags + args + ["-Mdir", str(obj), "-o", "sim"], log, cwd=ROOT)
+    # a mutant build copies these objects and must verilate them with the same flags
+    marker = obj / "mtm_coverage"
+    if coverage_on:
+        marker.touch()
+    else:
+        marker.unlink(missing_ok=True)
     return code == 0, cpu
 
 
@@ -233,6 +243,9 @@ def compile_model(obj, top, log, cores):
 
 def run(binary, plusargs, pass_pattern, log, timeout):
     cmd = [str(binary), "+verilator+rand+reset+2"] + plusargs
+    # each run writes its counts beside its log, so a mutant's never mix with the tests'
+    if coverage_on:
+        cmd.append(f"+verilator+coverage+file+{Path(log).with_suffix('.dat')}")
     code, expired, cpu = call(cmd, log, timeout=timeout, cwd=ROOT)
     text = Path(log).read_text(errors="replace")
     if expired:
@@ -275,7 +288,11 @@ def main():
                         help="also run the mutants of dv/mutants/table.tsv on the unit builds, "
                         "scratch and logs in DIR")
     parser.add_argument("--mutant-ids", nargs="+", metavar="ID", help="only these mutants")
+    parser.add_argument("--coverage", action="store_true",
+                        help="builds with line, branch and cover-point counting, one .dat per run")
     opts = parser.parse_args()
+    global coverage_on
+    coverage_on = opts.coverage
     start = time.monotonic()
     build_root = (ROOT / opts.build_dir).resolve()
     build_root.mkdir(parents=True, exist_ok=True)

@@ -77,6 +77,7 @@ def build(work, test, log, base):
     obj = work / "obj" / test
     shutil.rmtree(obj, ignore_errors=True)
     shutil.copytree(base, obj, symlinks=True)
+    runner.coverage_on = (base / "mtm_coverage").exists()
     ok, cpu = runner.verilate(obj, runner.unit_args(test) + ["--no-skip-identical"], log)
     if not ok:
         return None, cpu, runner

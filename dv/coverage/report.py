@@ -1,0 +1,201 @@
+#!/usr/bin/env python3
+"""Merge the coverage counts of every test run, report the RTL's lines and branches per unit
+and per file, and check the cover points of the test plan."""
+import argparse
+import re
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+EXCLUSION = re.compile(r"^(rtl/\S+\.svh?):(\d+)(?:-(\d+))? (line|branch|both) (\S.*)$")
+# cover points are the first column of the test plan's cover-point table
+PLAN_POINT = re.compile(r"^   \* - ``([a-z][a-z0-9_.]*)``$")
+UNITS = (("mtm_reserve", "reserve"), ("mtm_pool", "pool"), ("mtm_bankarray", "bankarray"),
+         ("mtm_sram", "bankarray"), ("mtm_ingress", "ingress"), ("mtm_egress", "egress"),
+         ("mtm_gate", "gate"), ("mtm_regs", "regs"), ("mtm_top", "top"),
+         ("mtm_reset_sync", "top"))
+BAR = 90.0
+
+
+def fields(key):
+    return dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
+
+
+def unit_of(path):
+    stem = Path(path).stem
+    return next((unit for prefix, unit in UNITS if stem.startswith(prefix)), None)
+
+
+def spanned(point):
+    lines = []
+    for part in (point.get("S") or point["l"]).split(","):
+        first, _, last = part.partition("-")
+        lines += range(int(first), int(last or first) + 1)
+    return lines
+
+
+def read_counts(files):
+    """Sum the counts of each point over every run and instance. A line counts once for every
+    block that spans it, and a branch is its file, line and arm, so an instance of another
+    build adds to the same point."""
+    code = defaultdict(int)
+    user = defaultdict(int)
+    for dat in files:
+        for line in dat.read_text(errors="replace").splitlines():
+            match = RECORD.match(line)
+            if not match:
+                if line.startswith("#"):
+                    continue
+                raise ValueError(f"{dat}: unparsed line: {line[:80]}")
+            point, count = fields(match.group(1)), int(match.group(2))
+            kind = point.get("t", "")
+            if kind in ("line", "branch"):
+                if not point.get("f", "").startswith("rtl/"):
+                    continue
+                if kind == "line":
+                    for number in spanned(point):
+                        code[(point["f"], number, kind, "")] += count
+                else:
+                    code[(point["f"], int(point["l"]), kind, point.get("o", ""))] += count
+            elif kind == "user":
+                user[point.get("o", "")] += count
+            elif kind == "covergroup":
+                name = point.get("h", "")
+                # the group's instance path is left out, so a bin is group.point.bin
+                user[".".join(name.split(".")[-3:])] += count
+            else:
+                raise ValueError(f"{dat}: unknown point type {kind!r}")
+    return code, user
+
+
+def read_exclusions(path):
+    rules = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = EXCLUSION.match(line)
+        if not match:
+            raise ValueError(f"{path}:{number}: not 'rtl/FILE:LINE[-LINE] line|branch|both "
+                             f"reason'")
+        name, first, last, kind, _ = match.groups()
+        rules.append((name, int(first), int(last or first), kind, number))
+    return rules
+
+
+def excluded(rules, name, line, kind, used):
+    for rule in rules:
+        if rule[0] == name and rule[1] <= line <= rule[2] and rule[3] in (kind, "both"):
+            used.add(rule[4])
+            return True
+    return False
+
+
+def plan_points(path):
+    text = path.read_text()
+    start = text.find("\nCover points\n")
+    if start < 0:
+        raise ValueError(f"{path} has no Cover points section")
+    names = [match.group(1) for match in
+             (PLAN_POINT.match(line) for line in text[start:].splitlines()) if match]
+    if not names:
+        raise ValueError(f"{path}: the Cover points section lists no point")
+    return names
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build", type=Path, help="folder of the runs' .dat files")
+    parser.add_argument("--exclusions", type=Path, default=ROOT / "dv/coverage/exclusions.txt")
+    parser.add_argument("--plan", type=Path, default=ROOT / "doc/test_plan.rst")
+    parser.add_argument("--out", type=Path, help="also write the report here")
+    opts = parser.parse_args()
+
+    files = sorted(opts.build.glob("*.dat"))
+    if not files:
+        print(f"no coverage data in {opts.build}")
+        return 1
+    code, user = read_counts(files)
+    rules = read_exclusions(opts.exclusions)
+    points = plan_points(opts.plan)
+
+    # points per file, with exclusions applied
+    per_file = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
+    missed = defaultdict(list)
+    used = set()
+    for (name, line, kind, arm), count in sorted(code.items()):
+        if excluded(rules, name, line, kind, used):
+            per_file[name]["excluded"] += 1
+            continue
+        per_file[name][kind][1] += 1
+        if count:
+            per_file[name][kind][0] += 1
+        else:
+            missed[name].append(f"{line}{'' if kind == 'line' else ' ' + arm}")
+
+    out = [f"coverage of {len(files)} runs", "",
+           f"{'file':40} {'lines':>15} {'branches':>15} {'excluded':>8}"]
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for name in sorted(per_file):
+        entry = per_file[name]
+        (lh, lt), (bh, bt) = entry["line"], entry["branch"]
+        out.append(f"{name:40} {lh:5}/{lt:<5} {percent(lh, lt):5.1f}% {bh:5}/{bt:<5} "
+                   f"{percent(bh, bt):5.1f}% {entry['excluded']:8}")
+        unit = unit_of(name) or "other"
+        for index, value in enumerate((lh, lt, bh, bt)):
+            units[unit][index] += value
+    out += ["", f"{'unit':40} {'lines':>15} {'branches':>15}"]
+    for unit, (lh, lt, bh, bt) in sorted(units.items()):
+        out.append(f"{unit:40} {lh:5}/{lt:<5} {percent(lh, lt):5.1f}% {bh:5}/{bt:<5} "
+                   f"{percent(bh, bt):5.1f}%")
+    total = [sum(values[index] for values in units.values()) for index in range(4)]
+    line_share, branch_share = percent(total[0], total[1]), percent(total[2], total[3])
+    out.append(f"{'total':40} {total[0]:5}/{total[1]:<5} {line_share:5.1f}% "
+               f"{total[2]:5}/{total[3]:<5} {branch_share:5.1f}%")
+
+    out += ["", "not covered (file: lines, branch arms)"]
+    out += [f"{name}: {', '.join(lines)}" for name, lines in sorted(missed.items())]
+    stale = [rule for rule in rules if rule[4] not in used]
+    if stale:
+        out += ["", "exclusions that match no point: " +
+                ", ".join(f"{opts.exclusions.name}:{rule[4]}" for rule in stale)]
+
+    out += ["", "cover points of the test plan"]
+    unhit = []
+    for name in points:
+        count = user.get(name)
+        state = "MISSING" if count is None else ("NOT HIT" if count == 0 else f"{count}")
+        if not count:
+            unhit.append(name)
+        out.append(f"  {name:48} {state}")
+
+    failures = []
+    if line_share < BAR:
+        failures.append(f"line coverage {line_share:.1f}% below {BAR:.0f}%")
+    if branch_share < BAR:
+        failures.append(f"branch coverage {branch_share:.1f}% below {BAR:.0f}%")
+    if unhit:
+        failures.append("cover points not hit: " + ", ".join(unhit))
+    if stale:
+        failures.append(f"{len(stale)} exclusions match no point")
+    out += [""] + failures
+    out.append(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}%, "
+               f"{len(points) - len(unhit)} of {len(points)} cover points hit")
+    text = "\n".join(out) + "\n"
+    print(text, end="")
+    if opts.out:
+        opts.out.write_text(text)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except (OSError, ValueError) as error:
+        print(f"coverage: {error}")
+        sys.exit(1)
