@@ -14,6 +14,8 @@ VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
 include syn/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include syn/pnr/pnr.mk
+include dv/netlist/netlist.mk
 
 all: lint test elab
 
@@ -51,6 +53,8 @@ model:
 
 # formal: SymbiYosys proofs of the buffer core (rules in dv/formal/formal.mk), outside CI
 # synth: Yosys and OpenSTA on the large build (rules in syn/synth.mk), outside CI
+# pnr: the OpenROAD flow on each unit (rules in syn/pnr/pnr.mk), outside CI
+# netlist-test: the synthesized small build in Icarus and Verilator (dv/netlist/netlist.mk), outside CI
 # mutants: one-line RTL faults against the unit tests (rules in dv/mutants/mutants.mk)
 
 clean:

@@ -1,0 +1,65 @@
+# ORFS design configuration of one Montuno-TM unit, platform ihp-sg13g2.
+#   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/pnr/config.mk UNIT=mtm_gate SIZE=large
+# UNIT  the unit laid out alone (mtm_gate_timebase, mtm_gate, mtm_ingress, mtm_egress,
+#       mtm_regs, mtm_pool, mtm_reserve, mtm_bankarray)
+# SIZE  large (the product's default build) or small (+define+MTM_BUILD_SMALL)
+# FLOW_VARIANT base for the first attempt, try2 for the second (settings below)
+# `make pnr` (syn/pnr/pnr.mk) sets WORK_HOME to a folder outside the repository.
+
+UNIT ?= mtm_gate_timebase
+SIZE ?= $(if $(filter mtm_regs mtm_pool mtm_reserve mtm_bankarray,$(UNIT)),small,large)
+export UNIT SIZE
+
+MTM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+MTM_PNR := $(MTM_ROOT)/syn/pnr
+SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)_$(SIZE)
+export PLATFORM = ihp-sg13g2
+
+# sources: the file list of the large build (the small one only adds its define)
+export VERILOG_FILES = $(addprefix $(MTM_ROOT)/,$(shell grep -v '^[+-]' $(MTM_ROOT)/rtl/mtm_large.f))
+export VERILOG_INCLUDE_DIRS = $(MTM_ROOT)/rtl
+ifeq ($(SIZE),small)
+  export VERILOG_DEFINES = -DMTM_BUILD_SMALL
+else ifneq ($(SIZE),large)
+  $(error SIZE must be large or small, not $(SIZE))
+endif
+# the instance laid out stands for port 0 of the build
+ifneq ($(filter mtm_gate mtm_egress,$(UNIT)),)
+  export VERILOG_TOP_PARAMS = Port 0
+endif
+export SDC_FILE = $(MTM_ROOT)/syn/mtm_top.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export CORNERS = slow fast
+
+# the kit macros that rtl/mtm_sram_sp.sv and rtl/mtm_sram_2p.sv select
+SRAM_MACROS = RM_IHPSG13_1P_512x32_c2_bm_bist RM_IHPSG13_1P_64x64_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist RM_IHPSG13_2P_512x32_c2_bm_bist RM_IHPSG13_2P_64x32_c2
+export ADDITIONAL_LEFS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS = $(foreach m,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(m).gds)
+
+export PDN_TCL = $(MTM_PNR)/pdn.tcl
+# per-corner slacks, routed nets, cells and area for syn/pnr/report.py
+export POST_FINAL_REPORT_TCL = $(MTM_PNR)/final_checks.tcl
+export HOLD_SLACK_MARGIN ?= 0.2
+export NUM_CORES ?= 3
+export CORE_MARGIN ?= 20
+export MACRO_PLACE_HALO ?= 20 20
+export TNS_END_PERCENT ?= 100
+
+# floorplan of each unit: a utilization for units of standard cells only, a die area where
+# macros set the size (die = core + 2 x CORE_MARGIN)
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# second attempt of a unit that did not close
+ifeq ($(FLOW_VARIANT),try2)
+  export SKIP_INCREMENTAL_REPAIR ?= 1
+endif

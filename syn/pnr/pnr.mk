@@ -1,0 +1,36 @@
+# make pnr: the stock OpenROAD flow on each unit (syn/pnr/config.mk, syn/mtm_top.sdc), outside CI
+#   make pnr UNIT=mtm_gate            one unit (SIZE and FLOW_VARIANT as in config.mk)
+#   make pnr                          every unit in turn, then the report of all
+#   make pnr-report [UNIT=...]        the figures of finished runs (syn/pnr/report.py)
+# Layouts, logs and reports go to PNR_RUNS/<unit>, a folder outside the repository.
+
+FLOW_HOME ?= /opt/orfs/flow
+PNR_RUNS ?= $(abspath $(CURDIR)/../pnr_runs)
+PNR_UNITS := mtm_gate_timebase mtm_gate mtm_ingress mtm_egress mtm_regs mtm_pool mtm_reserve \
+  mtm_bankarray
+PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
+  FLOW_HOME=$(FLOW_HOME)
+
+.PHONY: pnr pnr-unit pnr-report
+
+ifeq ($(UNIT),)
+# Every unit runs, a failed one does not stop the next, and the report names the misses.
+pnr:
+	status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(PNR_UNITS) && exit $$status
+else
+pnr: pnr-unit
+	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(UNIT)
+endif
+
+pnr-unit:
+	mkdir -p $(PNR_RUNS)/$(UNIT)
+	cd $(PNR_RUNS)/$(UNIT) && env -u MAKEFLAGS -u MFLAGS $(PNR_MAKE) UNIT=$(UNIT) \
+	  $(if $(SIZE),SIZE=$(SIZE)) $(if $(FLOW_VARIANT),FLOW_VARIANT=$(FLOW_VARIANT)) \
+	  WORK_HOME=$(PNR_RUNS)/$(UNIT) > $(PNR_RUNS)/$(UNIT)/flow$(if $(FLOW_VARIANT),_$(FLOW_VARIANT)).log 2>&1
+
+pnr-report:
+	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(UNIT)
