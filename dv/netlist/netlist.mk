@@ -41,23 +41,23 @@ netlist-xcheck: $(NETLIST_V)
 	python3 dv/netlist/ports.py $(NETLIST_V) $(NETLIST_DIR)/xcheck/xcheck_ports.vh
 	iverilog -g2012 -gno-specify -I$(NETLIST_DIR)/xcheck -o $(NETLIST_DIR)/xcheck/sim.vvp \
 	  -s tb_xcheck dv/netlist/tb_xcheck.v dv/netlist/sram_models.v \
-	  $(CELL_VERILOG)/sg13g2_stdcell.v $(NETLIST_V) > $(NETLIST_DIR)/xcheck/build.log 2>&1 \
+	  $(CELL_VERILOG)/sg13g2_udp.v $(CELL_VERILOG)/sg13g2_stdcell.v $(NETLIST_V) \
+	  > $(NETLIST_DIR)/xcheck/build.log 2>&1 \
 	  || { tail -20 $(NETLIST_DIR)/xcheck/build.log; exit 1; }
 	vvp -n $(NETLIST_DIR)/xcheck/sim.vvp | tee $(NETLIST_DIR)/xcheck/run.log
 	grep -q '^PASS' $(NETLIST_DIR)/xcheck/run.log
 
-# Verilator: the cells as logic from the Liberty functions, flattened, and the RAM models
-$(NETLIST_DIR)/smoke/mtm_top_logic.v: $(NETLIST_V) dv/netlist/logic.tcl
+# Verilator: the netlist with the cells written as logic from their Liberty functions
+$(NETLIST_DIR)/smoke/cells_logic.v: dv/netlist/logic.tcl
 	mkdir -p $(NETLIST_DIR)/smoke
-	$(NETLIST_ENV) NETLIST=$(NETLIST_V) OUT=$@ yosys -q -l $(NETLIST_DIR)/smoke/logic.log \
-	  -c dv/netlist/logic.tcl
+	$(NETLIST_ENV) OUT=$@ yosys -q -l $(NETLIST_DIR)/smoke/logic.log -c dv/netlist/logic.tcl
 
-netlist-smoke: $(NETLIST_DIR)/smoke/mtm_top_logic.v
+netlist-smoke: $(NETLIST_V) $(NETLIST_DIR)/smoke/cells_logic.v
 	rm -rf $(NETLIST_DIR)/smoke/obj
 	$(NETLIST_VERILATOR) -DMTM_BUILD_SMALL -Mdir $(NETLIST_DIR)/smoke/obj --top-module tb_top \
 	  rtl/mtm_pkg.sv rtl/mtm_gate_pkg.sv dv/tb/mtm_tb_pkg.sv dv/tb/gate/mtm_tb_gate_pkg.sv \
-	  dv/tb/tb_top.sv dv/netlist/sram_models.v $< > $(NETLIST_DIR)/smoke/verilate.log 2>&1 \
-	  || { tail -20 $(NETLIST_DIR)/smoke/verilate.log; exit 1; }
+	  dv/tb/tb_top.sv dv/netlist/sram_models.v $(NETLIST_DIR)/smoke/cells_logic.v $(NETLIST_V) \
+	  > $(NETLIST_DIR)/smoke/verilate.log 2>&1 || { tail -20 $(NETLIST_DIR)/smoke/verilate.log; exit 1; }
 	$(MAKE) -C $(NETLIST_DIR)/smoke/obj -f Vtb_top.mk -j$(NETLIST_JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 \
 	  > $(NETLIST_DIR)/smoke/compile.log 2>&1 || { tail -20 $(NETLIST_DIR)/smoke/compile.log; exit 1; }
 	$(NETLIST_DIR)/smoke/obj/Vtb_top +verilator+rand+reset+2 +test=smoke \
