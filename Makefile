@@ -15,6 +15,8 @@ include syn/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 include dv/tests/hotspot/hotspot.mk
+include syn/pnr/pnr.mk
+include dv/netlist/netlist.mk
 
 all: lint test elab
 
@@ -67,6 +69,8 @@ model:
 
 # formal: SymbiYosys proofs of the buffer core (rules in dv/formal/formal.mk), outside CI
 # synth: Yosys and OpenSTA on the large build (rules in syn/synth.mk), outside CI
+# pnr: the OpenROAD flow on each unit (rules in syn/pnr/pnr.mk), outside CI
+# netlist-test: the synthesized small build in Icarus and Verilator (dv/netlist/netlist.mk), outside CI
 # mutants: one-line RTL faults against the unit tests (rules in dv/mutants/mutants.mk)
 # hotspot: hot-spot loss over seeds with the ideal-buffer replay (rules in dv/tests/hotspot/hotspot.mk), outside CI
 
