@@ -1012,9 +1012,12 @@ it is not the row's own, in the same cycle or before it. The rows of the
 ring and the references (``ring_without_room`` to ``ref_never_loses``) came
 with the multicast ring. The rows from ``lent_ring_write`` on are new. Their
 run (``make checker-faults CHECKER_COMMIT=0338dba CHECKER_PARALLEL=2``) was
-started but had not built its copy when this version was committed, so none
-of them is shown to fire yet, and the base runs of the new checker
-attribution in ``WriteOwnSegment`` have not been seen either.
+started but had not reached the rows when this version was committed, so
+none of them is shown to fire yet. Its base runs of ``pool_idle.small``,
+``pool_room.small``, ``pool_threshold.small``, ``pool_release.small``,
+``review.small``, ``ring_broadcast.small`` and ``ring_broadcast_half.small``
+passed with every assertion silent, the new attribution of ring writes in
+``WriteOwnSegment`` included.
 
 Four rows of the earlier table were moved, because their lines no longer
 reached the assertion:
