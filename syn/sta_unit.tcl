@@ -6,7 +6,8 @@ foreach lib [glob $::env(SRAM_LIB)/RM_IHPSG13_*_slow_1p08V_125C.lib] {
   read_liberty $lib
 }
 read_verilog $out_dir/netlist.v
-link_design $unit
+# OpenSTA keeps the brackets of an escaped Verilog name escaped
+link_design [string map {[ \\[ ] \\]} $unit]
 read_sdc $::env(SDC_FILE)
 
 # The port delays of the constraints are the neighbour's share of the cycle, so a path that
