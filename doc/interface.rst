@@ -630,6 +630,15 @@ best-effort queue holds at most one pending reference. A pending reference is
 an outstanding write of its queue at its position, so the queue's write
 frontier never passes it and the queue is not idle while it waits.
 
+The ring frontier is the ring vpos of the header of the oldest ring frame that
+is not yet completely written, or the ring reservation position when every
+ring frame is written. A ring frame whose header is at v is complete when
+``(ring frontier - v)`` modulo the ring vpos range lies in 1 to RingWords.
+
+Each destination receives the reference in the order of reservations, so the
+unicast and multicast frames that leave one egress port leave in the order of
+their decisions.
+
 Order of multicast acknowledgements
 """""""""""""""""""""""""""""""""""
 
@@ -638,8 +647,9 @@ In cycle a it acknowledges the eligible request of the first port in ascending
 order from port n, wrapping from N - 1 to 0, where n is the port after the one
 acknowledged last (port 0 after reset). A request is eligible when it is
 valid, no ``RING_CFG`` write holds the pipeline (see Ring size), and, for a
-multicast request, none of its destinations is blocked by the rule above. Multicast requests that wait in
-one cycle are therefore acknowledged one a cycle in this order. A request
+multicast request, none of its destinations is blocked by the rules of
+Reservation of a multicast frame. Multicast requests that wait in one cycle are
+therefore acknowledged one a cycle in this order. A request
 whose destinations meet those of a request acknowledged in cycle a is not
 eligible in cycles a + 1 and a + 2, nor afterwards while a reference of that
 decision is pending, and the round robin moves past it in the meantime.
@@ -652,19 +662,10 @@ y. A write whose access phase is in cycle y does not change the decision, and
 is in force for decisions from cycle y + 1. A destination whose bit the write
 clears is therefore still accepted in cycle y when it passes the other rules,
 and its reference and the frame's descriptor bit stay until its egress is
-enabled again and starts or drops the frame. A write that sets a bit in cycle y does not
-let the decision of cycle y accept that destination, and the destination is
-dropped and counted (mc_drop). The lending of claimed segments to a unicast
+enabled again and starts or drops the frame. A write that sets a bit in cycle
+y does not let the decision of cycle y accept that destination, and the
+destination is dropped and counted (mc_drop). The lending of claimed segments to a unicast
 decision follows the same rule.
-
-The ring frontier is the ring vpos of the header of the oldest ring frame that
-is not yet completely written, or the ring reservation position when every
-ring frame is written. A ring frame whose header is at v is complete when
-``(ring frontier - v)`` modulo the ring vpos range lies in 1 to RingWords.
-
-Each destination receives the reference in the order of reservations, so the
-unicast and multicast frames that leave one egress port leave in the order of
-their decisions.
 
 Egress
 ------
