@@ -105,6 +105,29 @@ old text, the new text and the test. Rows are only added to the table, with
 table never held. A row leaves the table only when it does not build or its
 line is gone, and a comment in the table takes its place.
 
+Second draw
+~~~~~~~~~~~
+
+The first 30 rows were drawn from the RTL of commit 969bc82, before the
+multicast ring, the lending of ring segments, the split of the egress and the
+trim of the guard band. Rows m34 to m53 cover the code added or changed since
+then. ``draw.py --since 969bc82 20`` keeps the candidate lines of every unit
+that ``git diff -U0 969bc82..HEAD`` reports as added or changed, leaves out
+the lines the table already holds, and draws 10 control and 10 data lines
+with the same ``shuf`` source. The draw was made on commit d4f97e5, and the
+rows were committed before any of them was run.
+
+``--skip`` leaves out the lines of ``mtm_gate_guard.sv``, ``mtm_reserve.sv``,
+``mtm_reserve_be.sv`` and ``mtm_pool.sv``, which were being changed on other
+branches at the time of the draw, so that the rows keep their text. The
+remaining candidates were 92 lines of the new ring reader
+``mtm_egress_ring.sv``, 40 of ``mtm_egress_reader.sv``, 29 of
+``mtm_regs.sv``, 4 of ``mtm_bankarray.sv``, 2 each of ``mtm_egress_out.sv``
+and ``mtm_egress_runs.sv`` and 1 of ``mtm_reserve_age.sv``. The draw gave
+16 rows to ``mtm_egress_ring.sv``, 3 to ``mtm_regs.sv`` and 1 to
+``mtm_bankarray.sv``. No row of the second draw lies in a file that
+another branch was changing.
+
 Rows that left the table
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -414,6 +437,173 @@ old text, most of them further down their file (m27, for example, on line
        the share that ``make test`` pays when both are goals
      - ``make mutants``
 
+Rows of the second draw
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows m34 to m53 are deliberate test bugs too, each applied to a copy of
+the RTL. They were run on this version against the unit builds of
+``dv/run_tests.py`` in ``build/test``: m34 by ``dv/mutants/run.py``, the
+runner of ``make mutants``, and the others by the same runner's
+``run_mutant`` function on the same unit builds, four at a time, after a
+restart of the session had stopped the first run. The unfaulted
+``unit_egress``, ``unit_regs`` and ``unit_bankarray`` runs of these builds
+passed. The machine was loaded about seven times over, so a mutant took 15
+to 40 minutes to build and run, and the rows marked not run to the end had
+not ended when this document was written. No row has survived so far, so no
+test was added, and the table still holds one waived row (m31). They must be
+run with ``make mutants`` before the second draw counts as complete.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Line
+     - Old
+     - New
+     - Test
+     - Result
+   * - m34
+     - egress
+     - ``mtm_egress_ring.sv`` 108
+     - ``assign want_hdr = active_q && !hdr_issued_q && complete;``
+     - ``assign want_hdr = active_q || !hdr_issued_q && complete;``
+     - ``unit_egress``
+     - killed, assertion ``a_ring_in_ring_state``
+   * - m35
+     - egress
+     - ``mtm_egress_ring.sv`` 174
+     - ``next_valid_d = 1'b0;``
+     - ``next_valid_d = 1'b1;``
+     - ``unit_egress``
+     - not run to the end
+   * - m36
+     - bankarray
+     - ``mtm_bankarray.sv`` 55
+     - ``wr_hit[b][w] = write_cmd[w].en && (write_cmd[w].bank == bank_t'(b));``
+     - ``wr_hit[b][w] = write_cmd[w].en && (write_cmd[w].bank != bank_t'(b));``
+     - ``unit_bankarray``
+     - killed, assertion ``OneWritePerBank``
+   * - m37
+     - egress
+     - ``mtm_egress_ring.sv`` 147
+     - ``next_valid_d = next_valid_q;``
+     - ``next_valid_d = '0;``
+     - ``unit_egress``
+     - not run to the end
+   * - m38
+     - egress
+     - ``mtm_egress_ring.sv`` 131
+     - ``assign chain = done && next_valid_q && !hold_i;``
+     - ``assign chain = done || next_valid_q && !hold_i;``
+     - ``unit_egress``
+     - not run to the end
+   * - m39
+     - regs
+     - ``mtm_regs.sv`` 239
+     - ``((target == TargetPoolCfg) && threshold_invalid) ||``
+     - ``((target != TargetPoolCfg) && threshold_invalid) ||``
+     - ``unit_regs``
+     - not run to the end
+   * - m40
+     - egress
+     - ``mtm_egress_ring.sv`` 194
+     - ``if (!rst_ni) begin``
+     - ``if (rst_ni) begin``
+     - ``unit_egress``
+     - not run to the end
+   * - m41
+     - egress
+     - ``mtm_egress_ring.sv`` 170
+     - ``desc_clear_d.valid = active_q && drop_i;``
+     - ``desc_clear_d.valid = active_q || drop_i;``
+     - ``unit_egress``
+     - not run to the end
+   * - m42
+     - regs
+     - ``mtm_regs.sv`` 238
+     - ``((target == TargetStream) && len_invalid) ||``
+     - ``((target != TargetStream) && len_invalid) ||``
+     - ``unit_regs``
+     - not run to the end
+   * - m43
+     - egress
+     - ``mtm_egress_ring.sv`` 105
+     - ``assign words_now = hdr_back_i ? data_words(hdr.len_bytes) : words_q;``
+     - ``assign words_now = hdr_back_i ? words_q : data_words(hdr.len_bytes);``
+     - ``unit_egress``
+     - not run to the end
+   * - m44
+     - egress
+     - ``mtm_egress_ring.sv`` 148
+     - ``next_ref_d = next_ref_q;``
+     - ``next_ref_d = '0;``
+     - ``unit_egress``
+     - not run to the end
+   * - m45
+     - egress
+     - ``mtm_egress_ring.sv`` 187
+     - ``peek_sent_d = 1'b0;``
+     - ``peek_sent_d = 1'b1;``
+     - ``unit_egress``
+     - not run to the end
+   * - m46
+     - egress
+     - ``mtm_egress_ring.sv`` 232
+     - ``assign peek_o = peek;``
+     - ``assign peek_o = '0;``
+     - ``unit_egress``
+     - not run to the end
+   * - m47
+     - regs
+     - ``mtm_regs.sv`` 534
+     - ``ring_status_q <= ring_status_d;``
+     - ``ring_status_q <= '0;``
+     - ``unit_regs``
+     - not run to the end
+   * - m48
+     - egress
+     - ``mtm_egress_ring.sv`` 233
+     - ``assign chain_o = chain;``
+     - ``assign chain_o = '0;``
+     - ``unit_egress``
+     - not run to the end
+   * - m49
+     - egress
+     - ``mtm_egress_ring.sv`` 165
+     - ``active_d = 1'b0;``
+     - ``active_d = 1'b1;``
+     - ``unit_egress``
+     - not run to the end
+   * - m50
+     - egress
+     - ``mtm_egress_ring.sv`` 182
+     - ``desc_d = desc_t'(entry.desc);``
+     - ``desc_d = '0;``
+     - ``unit_egress``
+     - not run to the end
+   * - m51
+     - egress
+     - ``mtm_egress_ring.sv`` 92
+     - ``assign offer_next = ring_offer(ring_size_i, phase_q + PhaseNext, port_t'(Port));``
+     - ``assign offer_next = '0;``
+     - ``unit_egress``
+     - not run to the end
+   * - m52
+     - egress
+     - ``mtm_egress_ring.sv`` 201
+     - ``known_q <= 1'b0;``
+     - ``known_q <= 1'b1;``
+     - ``unit_egress``
+     - not run to the end
+   * - m53
+     - egress
+     - ``mtm_egress_ring.sv`` 93
+     - ``assign offer_after = ring_offer(ring_size_i, phase_q + PhaseAfter, port_t'(Port));``
+     - ``assign offer_after = '0;``
+     - ``unit_egress``
+     - not run to the end
+
 Waivers
 -------
 
@@ -424,5 +614,16 @@ left. Any run that reaches the branch fires ``LineBelowLimit`` in the
 unmutated guard, so no passing test can take it. The mutant sets the count
 to zero there instead, which fires ``LineAboveFloor`` one cycle later.
 
-No survivor has an ``eqy`` configuration, so the equivalence path of the
-runner has not proved any mutant.
+An equivalence proof of m31 was tried with ``eqy`` on ``mtm_gate_guard``
+alone, with the product RTL as gold and the mutated copy as gate
+(``dv/mutants/unproved/m31.eqy``, kept outside ``dv/mutants/eqy/`` so that
+the runner does not take it). The ``sat`` strategy proved 223 of the 224
+partitions and failed on ``line_d``. That partition takes ``line_q`` and the
+frame start as free inputs, and from them the saturation branch is reached,
+so the two designs differ there. The branch is unreachable only because of
+how a port starts frames, which lies outside the guard, and ``eqy`` has no
+way to assume it. m31 therefore keeps its waiver, and the table holds one
+waived row.
+
+No row has an ``eqy`` configuration under ``dv/mutants/eqy/``, so the
+equivalence path of the runner has not proved any mutant.
