@@ -267,7 +267,7 @@ six times the CPU times and are not given.
    * - ``words_bmc``
      - smtbmc bitwuzla
      - 11
-     - not finished
+     - passes, 204 s, 1 s
      - 157 s
    * - ``words_bmc_ring1``
      - smtbmc bitwuzla
@@ -339,7 +339,7 @@ figure to plan with. The tasks marked not finished were started with
 ``make -j3 formal-<task>`` and
 had not ended when this document was written, on a machine loaded about
 seven times over. The wall times of commit edf4ec9 were taken one or two
-tasks at a time on a lighter load. For the 12 tasks measured both ways, the
+tasks at a time on a lighter load. For the 13 tasks measured both ways, the
 user time of this version is 1.4 times that wall time on their sum (0.9 to
 2.0 times task by task). Taking the measured user times, and 1.4 times the
 edf4ec9 wall time for each task not finished, every task of ``make formal``
