@@ -253,7 +253,8 @@ variant e (``make hotspot BIAS=8`` and ``make hotspot BIAS=4``, seed 1):
      - 0.405 (0.404)
 
 Ratios over seeds, with the ideal ratios of the same offered trace
-(``make hotspot BIAS=8`` on seeds 1 to 3, ``make hotspot BIAS=4`` on seed 1,
+(``make hotspot BIAS=8`` on seeds 1 to 3, ``make hotspot BIAS=4`` on seeds 1
+and 2,
 and the CI runs of ``make test``, which write no trace):
 
 .. list-table::
@@ -307,6 +308,14 @@ and the CI runs of ``make test``, which write no trace):
      - 0.394
      - 0.297
      - 425,067
+   * - bias 4, seed 2
+     - 17.83%, 6.78%
+     - 0.380 (0.357)
+     - 0.210
+     - 0.358
+     - 0.401
+     - 0.249
+     - 428,856
    * - bias 4, seed 99 (``hotspot4``)
      - 18.35%, 6.03%
      - 0.329 (0.322)
@@ -318,7 +327,7 @@ and the CI runs of ``make test``, which write no trace):
 
 The cycles are those of both passes with their drains. One pass pair takes
 about 370 CPU seconds of the simulator, well inside the test runner's
-1,800-second limit. Seeds 4 and 5 of bias 8 and seeds 2 to 5 of bias 4 have
+1,800-second limit. Seeds 4 and 5 of bias 8 and seeds 3 to 5 of bias 4 have
 not been measured in this version.
 
 Reading
