@@ -253,8 +253,7 @@ variant e (``make hotspot BIAS=8`` and ``make hotspot BIAS=4``, seed 1):
      - 0.405 (0.404)
 
 Ratios over seeds, with the ideal ratios of the same offered trace
-(``make hotspot BIAS=8`` on seeds 1 to 3, ``make hotspot BIAS=4`` on seeds 1
-and 2,
+(``make hotspot BIAS=8 SEEDS=5``, ``make hotspot BIAS=4`` on seeds 1 and 2,
 and the CI runs of ``make test``, which write no trace):
 
 .. list-table::
@@ -292,6 +291,22 @@ and the CI runs of ``make test``, which write no trace):
      - 0.524
      - 0.441
      - 429,412
+   * - bias 8, seed 4
+     - 26.07%, 13.44%
+     - 0.516 (0.506)
+     - 0.395
+     - 0.497
+     - 0.511
+     - 0.453
+     - 431,113
+   * - bias 8, seed 5
+     - 26.29%, 13.07%
+     - 0.497 (0.486)
+     - 0.383
+     - 0.502
+     - 0.517
+     - 0.456
+     - 433,065
    * - bias 8, seed 100 (``hotspot8``)
      - 26.89%, 13.81%
      - 0.514 (0.504)
@@ -327,8 +342,8 @@ and the CI runs of ``make test``, which write no trace):
 
 The cycles are those of both passes with their drains. One pass pair takes
 about 370 CPU seconds of the simulator, well inside the test runner's
-1,800-second limit. Seeds 4 and 5 of bias 8 and seeds 3 to 5 of bias 4 have
-not been measured in this version.
+1,800-second limit. Seeds 3 to 5 of bias 4 have not been measured in this
+version.
 
 Reading
 -------
@@ -347,15 +362,16 @@ segments (c, 0.517) and on to the threshold and the record limit (c.spec,
 drops the pool holds about 32,500 words while the queues keep about 24,000
 words beyond their fixed segments, so up to a quarter of the held pool is
 rows of partly filled or already read segments. The threshold and the record
-limit add 0.004 to 0.028 over seeds 1 to 3, and move drops from the hot output to the previously hot ones through the
+limit add 0.004 to 0.028 over seeds 1 to 5, and move drops from the hot output to the previously hot ones through the
 record limit. The fixed segments themselves cost the step from a (0.315) to
 b (0.431), because a queue cannot lend its 1,024 fixed words.
 
-Over seeds 1 to 3 of bias 8 the RTL ratio lies between 0.483 and 0.529 and
-that of c.spec between 0.478 and 0.535, at most 0.015 apart on any seed.
+Over seeds 1 to 5 of bias 8 the RTL ratio lies between 0.483 and 0.529 and
+that of c.spec between 0.478 and 0.535, at most 0.020 apart on any seed.
 Because the ratio with 1,024-word segments sits at about 0.5 whatever the
 policy (c from 0.474 to 0.517), the target holds on some seeds and not on
-others, and ``make hotspot BIAS=8`` fails. With the same storage the
+others (it misses on seeds 1, 3 and 4), and ``make hotspot BIAS=8 SEEDS=5``
+fails. With the same storage the
 word-granular pool (b, 0.364 to 0.431) and 512-word segments with the
 fixed-first policy (d, 0.392 to 0.472) meet it on every seed measured. Bias 4
 meets the target in every variant and every run.
