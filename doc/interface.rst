@@ -22,23 +22,27 @@ Builds
      - Ports N
      - Banks
      - Fixed banks per queue (F)
+     - Banks per pool segment (G)
      - Bank size
      - Define
    * - large
      - 16
      - 128
      - 2
+     - 1
      - 512 x 32
      - (none)
    * - small
      - 8
      - 64
      - 2
+     - 1
      - 512 x 32
      - ``MTM_BUILD_SMALL``
    * - formal
      - 2
      - 6
+     - 1
      - 1
      - 8 x 32
      - ``MTM_BUILD_FORMAL``
@@ -227,8 +231,9 @@ Queues and storage
 Each output port p owns a best-effort queue (number p) and a scheduled queue
 (number N + p). A queue is a circular sequence of 32-bit words in F fixed
 banks, striped round-robin: word k of the fixed segment lies in bank
-``queue * F + k mod F`` at row ``k div F`` modulo the bank size. With F = 2 a
-queue holds 1024 words. Every queue counts the words it has reserved in a
+``queue * F + k mod F`` at row ``k div F`` modulo the bank size. The fixed
+segment holds SegWords = F x 512 words (1024 with F = 2, and 8 in the formal
+build). Every queue counts the words it has reserved in a
 virtual position (vpos) modulo 2\ :sup:`17` in the large build, 2\ :sup:`16`
 in the small build and 2\ :sup:`6` in the formal build.
 
@@ -279,12 +284,15 @@ Pool segments and detours
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
 The banks above the fixed banks form the pool. They are grouped into pool
-segments of F banks, numbered from 0, and segment s holds banks
-``N * 2 * F + s * F`` to ``N * 2 * F + s * F + F - 1``. A pool segment has the
-shape of a fixed segment: its word k lies in bank ``N * 2 * F + s * F + k mod F``
-at row ``k div F``. The large build has 32 pool segments, the small build 16
-and the formal build 2. The segments that the multicast ring claims are
-granted only while the ring holds no frame (see Multicast ring).
+segments of G banks, numbered from 0, and segment s holds banks
+``N * 2 * F + s * G`` to ``N * 2 * F + s * G + G - 1``. Its word k lies in bank
+``N * 2 * F + s * G + k mod G`` at row ``k div G``. A pool segment holds
+PoolSegWords = G x 512 words (G x 8 in the formal build). The large build has
+64 pool segments of 512 words, the small build 32 and the formal build 2 of 8
+words. In the product builds a pool segment is therefore half the size of a
+fixed segment, and a queue takes and gives back its pool storage one bank at a
+time. The segments that the multicast ring claims are granted only while the
+ring holds no frame (see Multicast ring).
 
 Only best-effort queues use the pool. A best-effort queue holds its fixed
 segment and any number of pool segments. Each pool segment is held by at most
@@ -301,8 +309,7 @@ these counts, all of which reset to zero:
    * - h
      - pool segments held by the queue
    * - C
-     - capacity, ``SegWords * (1 + h)``, with SegWords = 1024 (8 in the
-       formal build)
+     - capacity, ``SegWords + h * PoolSegWords``
    * - fixed count
      - words reserved in the fixed segment, modulo 2 x SegWords; the next
        fixed-segment word is at offset ``fixed count mod SegWords``
@@ -318,7 +325,9 @@ Placement
 
 A best-effort frame of W words (its exact reservation) is placed when its
 reservation is decided. Where the queue stands decides the cases. A frame
-never spans more than two segments, and its placement is fixed at reservation.
+holds at most 382 words (8 in the formal build), which is not more than
+PoolSegWords, so it never spans more than two segments. Its placement is fixed
+at reservation.
 
 While the queue's reservation position is in its fixed segment:
 
@@ -334,13 +343,13 @@ While the queue's reservation position is in its fixed segment:
 * Otherwise the frame is dropped.
 
 While the queue's reservation position is in pool segment s at offset o (o is
-at most SegWords; o = SegWords means that s is full and its continuation is
-still open):
+1 to PoolSegWords, and o = PoolSegWords means that s is full and its
+continuation is still open):
 
-* When ``o + W <= SegWords`` the frame is placed in s at offset o. A frame that
-  ends exactly at the end of s leaves the continuation open, and the next
+* When ``o + W <= PoolSegWords`` the frame is placed in s at offset o. A frame
+  that ends exactly at the end of s leaves the continuation open, and the next
   frame of the queue decides it.
-* Otherwise the first ``SegWords - o`` words (possibly none) are placed in s
+* Otherwise the first ``PoolSegWords - o`` words (possibly none) are placed in s
   and the remaining P words continue in the continuation of s, which this
   frame decides. The continuation is a new pool segment when the pool is
   enabled, a segment is free, and either the queue is above its threshold or P
@@ -388,8 +397,9 @@ acknowledgement up to the cycle in which its placement is decided, which is
 two cycles after the acknowledgement and one cycle before the response. A
 request acknowledged in the cycle of the return is therefore placed after it.
 
-A released segment is free for decisions from the cycle after its release.
-At most one segment is granted a cycle, because the reservation pipeline
+A released segment is free for decisions from the cycle after its release,
+so a segment is never granted in the cycle of its release. At most one
+segment is granted a cycle, because the reservation pipeline
 decides one frame a cycle. Several segments can be released in one cycle.
 A placement decided in a cycle uses the release position and the fixed words
 released of that cycle. A segment released in that cycle still counts in h,
@@ -423,6 +433,9 @@ beat (staging_full). Room is freed when a frame has been copied out.
 Per bank, a read always wins. Among writes to one bank (writes of the same
 queue, or ring writes) the oldest reservation wins, which for a queue is the
 write nearest its read position. A losing write retries in the next cycle.
+With G = 1 every word of a pool segment lies in one bank, so the writers of
+the frames that a queue places in one pool segment, and its egress while it
+reads there, share one access a cycle.
 
 The write frontier of a queue is the position of its oldest outstanding write,
 or its reservation position when none is outstanding. A pending multicast
@@ -484,9 +497,14 @@ the formal build).
      - 2
 
 Ring bank j (j from 0 to R - 1) is bank ``NumBanks - R + j``. The ring
-therefore claims the R/F pool segments with the highest numbers, segments
-``NumPoolSegs - R/F`` to ``NumPoolSegs - 1`` (24 to 31 in the large build with
-R = N). While no descriptor is in use, the ring lends its claimed segments to
+therefore claims the R/G pool segments with the highest numbers, segments
+``NumPoolSegs - R/G`` to ``NumPoolSegs - 1``, and claimed segment
+``NumPoolSegs - R/G + i`` holds ring banks ``i * G`` to ``i * G + G - 1``. In
+the large build these are segments 48 to 63 with R = N and 56 to 63 with
+R = N/2, in the small build 24 to 31 and 28 to 31, and in the formal build
+segments 0 and 1 and segment 1. Ring words stay striped over all R ring banks
+(below), so every claimed segment holds ring words whenever the ring holds a
+frame. While no descriptor is in use, the ring lends its claimed segments to
 the pool. A decision may then grant a claimed segment like any other free
 segment, but only to a queue whose bit in ``EGRESS_EN`` is set in the cycle of
 the decision. Because the free segment with the lowest number is granted
@@ -607,9 +625,9 @@ that it never takes a pool segment:
   reference is placed at offset ``fixed count mod SegWords`` when the fixed
   free words are at least 1, and the fixed count grows by one. A reference
   never detours, whatever the threshold.
-* In pool segment s at offset o below SegWords, the reference is placed in s
-  at offset o.
-* At o = SegWords, with the continuation of s still open, the reference sets
+* In pool segment s at offset o below PoolSegWords, the reference is placed
+  in s at offset o.
+* At o = PoolSegWords, with the continuation of s still open, the reference sets
   the continuation to the return point when the fixed free words are at least
   1, and it is placed at offset ``fixed count mod SegWords`` of the fixed
   segment. Otherwise the queue has no room for it.
@@ -1354,13 +1372,13 @@ of read-only registers complete normally.
      - POOL_STATUS
      - RO
      - 0
-     - [5:0] IN_USE, pool segments held by all queues, lent ring segments
+     - [6:0] IN_USE, pool segments held by all queues, lent ring segments
        included
    * - 0x0018
      - POOL_WATERMARK
      - RW
      - 0
-     - [5:0] IN_USE, highest number of pool segments in use
+     - [6:0] IN_USE, highest number of pool segments in use
    * - 0x001C
      - RING_CFG
      - RW
