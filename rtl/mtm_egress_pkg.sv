@@ -47,13 +47,13 @@ package mtm_egress_pkg;
   function automatic logic run_at_end(logic pool, vpos_t origin, vpos_t v);
     vpos_t offset;
     offset = v - origin;
-    return pool && (offset >= VposW'(SegWords));
+    return pool && (offset >= VposW'(PoolSegWords));
   endfunction
 
   function automatic run_t run_follow(run_t run, link_t link);
     run_t  result;
     vpos_t seg_end;
-    seg_end = run.origin + VposW'(SegWords);
+    seg_end = run.origin + VposW'(PoolSegWords);
     result  = run;
     if (!link.set) begin
       return run;

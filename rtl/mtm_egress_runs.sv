@@ -146,8 +146,8 @@ module mtm_egress_runs
 
   // a segment end is passed only through a set link
   `MTM_ASSERT(a_open_link_at_end, run_at_end(release_run_d.pool, release_run_d.origin, release_new_i
-                                  ) |-> (release_new_i - release_run_d.origin) == VposW'(SegWords))
-  `MTM_ASSERT(a_ptr_open_link_at_end, !ptr_ready_o |-> (ptr_i - ptr_run.origin) == VposW'(SegWords))
+                                  ) |-> (release_new_i - release_run_d.origin) == VposW'(PoolSegWords))
+  `MTM_ASSERT(a_ptr_open_link_at_end, !ptr_ready_o |-> (ptr_i - ptr_run.origin) == VposW'(PoolSegWords))
   `MTM_ASSERT(
       a_seg_free_release_run,
       read_evt_d.seg_free |-> release_run_q.pool && release_link.set && (read_evt_d.seg == release_run_q.seg))

@@ -6,6 +6,7 @@ package mtm_pkg;
   localparam int unsigned NumBanks = 6;
   localparam int unsigned BankWords = 8;
   localparam int unsigned FixedBanks = 1;
+  localparam int unsigned PoolSegBanks = 1;
   localparam int unsigned MaxFrameBytes = 28;
   localparam int unsigned MinFrameBytes = 4;
   localparam int unsigned NumDescs = 8;
@@ -14,6 +15,7 @@ package mtm_pkg;
   localparam int unsigned NumBanks = 64;
   localparam int unsigned BankWords = 512;
   localparam int unsigned FixedBanks = 2;
+  localparam int unsigned PoolSegBanks = 1;
   localparam int unsigned MaxFrameBytes = 1522;
   localparam int unsigned MinFrameBytes = 64;
   localparam int unsigned NumDescs = 256;
@@ -22,6 +24,7 @@ package mtm_pkg;
   localparam int unsigned NumBanks = 128;
   localparam int unsigned BankWords = 512;
   localparam int unsigned FixedBanks = 2;
+  localparam int unsigned PoolSegBanks = 1;
   localparam int unsigned MaxFrameBytes = 1522;
   localparam int unsigned MinFrameBytes = 64;
   localparam int unsigned NumDescs = 512;
@@ -40,6 +43,7 @@ package mtm_pkg;
   localparam int unsigned NumFixedBanks = NumQueues * FixedBanks;
   localparam int unsigned NumPoolBanks = NumBanks - NumFixedBanks;
   localparam int unsigned SegWords = FixedBanks * BankWords;
+  localparam int unsigned PoolSegWords = PoolSegBanks * BankWords;
   localparam int unsigned MaxQueueWords = SegWords + NumPoolBanks * BankWords;
 
   // widths
@@ -49,6 +53,7 @@ package mtm_pkg;
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RowW = $clog2(BankWords);
   localparam int unsigned SegW = $clog2(SegWords);
+  localparam int unsigned PoolSegWordW = $clog2(PoolSegWords);
   localparam int unsigned VposW = $clog2(2 * MaxQueueWords);
   localparam int unsigned LenW = 11;
   localparam int unsigned RsvW = 9;
@@ -59,7 +64,7 @@ package mtm_pkg;
   localparam int unsigned ApbAddrW = 16;
 
   // pool segments
-  localparam int unsigned NumPoolSegs = NumPoolBanks / FixedBanks;
+  localparam int unsigned NumPoolSegs = NumPoolBanks / PoolSegBanks;
   localparam int unsigned PoolSegW = (NumPoolSegs > 1) ? $clog2(NumPoolSegs) : 1;
   localparam int unsigned SegCountW = $clog2(NumPoolSegs + 1);
   localparam int unsigned FixCountW = SegW + 1;
@@ -365,8 +370,9 @@ package mtm_pkg;
     return ctx_t'({cls, port});
   endfunction
 
-  // fixed segment striping
+  // fixed and pool segment striping
   localparam int unsigned FixedShift = $clog2(FixedBanks);
+  localparam int unsigned PoolSegShift = $clog2(PoolSegBanks);
 
   function automatic bank_t fixed_bank(queue_t q, vpos_t v);
     return bank_t'((int'(q) << FixedShift) | (int'(v) & (FixedBanks - 1)));
@@ -384,12 +390,13 @@ package mtm_pkg;
     offset = v - run.origin;
     cmd.en = 1'b1;
     if (run.pool) begin
-      cmd.bank = bank_t'(NumFixedBanks + ((int'(run.seg) << FixedShift) |
-                                          (int'(offset) & (FixedBanks - 1))));
+      cmd.bank = bank_t'(NumFixedBanks + ((int'(run.seg) << PoolSegShift) |
+                                          (int'(offset) & (PoolSegBanks - 1))));
+      cmd.row  = row_t'(int'(offset) >> PoolSegShift);
     end else begin
       cmd.bank = fixed_bank(q, offset);
+      cmd.row  = fixed_row(offset);
     end
-    cmd.row = fixed_row(offset);
     return cmd;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -408,7 +415,7 @@ package mtm_pkg;
   endfunction
 
   function automatic logic ring_claims(ring_size_e size, seg_t seg);
-    return int'(seg) + ring_banks(size) / FixedBanks >= NumPoolSegs;
+    return int'(seg) + ring_banks(size) / PoolSegBanks >= NumPoolSegs;
   endfunction
 
   function automatic bank_cmd_t ring_place(ring_size_e size, ring_vpos_t v);

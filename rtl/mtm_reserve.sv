@@ -639,7 +639,8 @@ module mtm_reserve
     if (q < NumPorts) begin : gen_best_effort
       `MTM_ASSERT(
           RoomNeverNegative,
-          int'(vpos_t'(rsv_ptr_q[q] - release_i[q])) <= SegWords * (1 + int'(pool_held_i[q])))
+          int'(vpos_t'(rsv_ptr_q[q] - release_i[q])) <=
+          SegWords + PoolSegWords * int'(pool_held_i[q]))
     end else begin : gen_scheduled
       `MTM_ASSERT(RoomNeverNegative, vpos_t'(rsv_ptr_q[q] - release_i[q]) <= vpos_t'(SegWords))
     end
@@ -676,9 +677,9 @@ module mtm_reserve
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_check_held
     seg_t write_seg;
-    assign write_seg = seg_t'((wr_cmd_o[p].bank - bank_t'(NumFixedBanks)) >> FixedShift);
+    assign write_seg = seg_t'((wr_cmd_o[p].bank - bank_t'(NumFixedBanks)) >> PoolSegShift);
     seg_t ref_seg;
-    assign ref_seg = seg_t'((ref_cmd_q[p].bank - bank_t'(NumFixedBanks)) >> FixedShift);
+    assign ref_seg = seg_t'((ref_cmd_q[p].bank - bank_t'(NumFixedBanks)) >> PoolSegShift);
     `MTM_ASSERT(WriteInHeldSegment,
                 wr_gnt_o[p] && !wr_ring[p] && wr_cmd_o[p].bank >= bank_t'(NumFixedBanks) |->
                 holds_q[dest_q[p]][write_seg])

@@ -54,9 +54,10 @@ module mtm_reserve_be
 );
 
   localparam int unsigned Latency = 3;
-  localparam int unsigned OffsetW = SegW + 1;
-  localparam int unsigned LimitW = ThresholdW + SegCountW;
-  localparam int unsigned ScaleShift = ThresholdW - SegW;
+  localparam int unsigned OffsetW = PoolSegWordW + 1;
+  localparam int unsigned FixedSegs = SegWords / PoolSegWords;
+  localparam int unsigned LimitW = ThresholdW + SegCountW + 1;
+  localparam int unsigned ScaleShift = ThresholdW - PoolSegWordW;
   localparam int unsigned CmpW = ((VposW + ScaleShift > LimitW) ? VposW + ScaleShift : LimitW) + 1;
   localparam int unsigned RecordW = $clog2(MaxDetours + 1);
   localparam int unsigned RecordIndexW = (MaxDetours > 1) ? $clog2(MaxDetours) : 1;
@@ -232,10 +233,11 @@ module mtm_reserve_be
 
   // queue figures from the current state, so stage 2 needs no forwarding
   // the threshold product is formed per queue to keep the multiply off the target select
+  // capacity is counted in pool segments, the fixed segment as FixedSegs of them
   always_comb begin
     for (int unsigned q = 0; q < NumPorts; q++) begin
       used[q] = rsv_ptr_i[q] - release_i[q];
-      limit[q] = limit_t'(pool_cfg_i.threshold) * (limit_t'(pool_held_i[q]) + limit_t'(1));
+      limit[q] = limit_t'(pool_cfg_i.threshold) * (limit_t'(pool_held_i[q]) + limit_t'(FixedSegs));
       above[q] = (cmp_t'(used[q]) << ScaleShift) > cmp_t'(limit[q]);
       fixed_free[q] = fix_count_t'(SegWords) - (place_q[q].fix_count - read_evt_i[q].fixed_release);
       records[q] = '0;
@@ -264,7 +266,7 @@ module mtm_reserve_be
       if (!place_q[q].in_pool) begin
         ref_fits[q] = fixed_free[q] != '0;
         ref_next[q].fix_count = place_q[q].fix_count + fix_count_t'(1);
-      end else if (place_q[q].offset != offset_t'(SegWords)) begin
+      end else if (place_q[q].offset != offset_t'(PoolSegWords)) begin
         ref_fits[q] = 1'b1;
         ref_next[q].offset = place_q[q].offset + offset_t'(1);
         run.pool = 1'b1;
@@ -295,7 +297,7 @@ module mtm_reserve_be
     target_free = fixed_free[check_q.target];
     target_records = records[check_q.target];
 
-    seg_room = offset_t'(SegWords) - place.offset;
+    seg_room = offset_t'(PoolSegWords) - place.offset;
     fits_seg = place.in_pool && offset_t'(check_q.words) <= seg_room;
     first_words = place.in_pool ? words_t'(seg_room) : '0;
     need = words_t'(check_q.words) - first_words;
@@ -500,7 +502,8 @@ module mtm_reserve_be
 
   // assertions
   `MTM_ASSERT(OneAckPerCycle, $onehot0(be_rsv_ack_o))
-  `MTM_ASSERT(WordsFitSegment, !check_q.valid || words_t'(check_q.words) <= words_t'(SegWords))
+  `MTM_ASSERT(WordsFitSegment,
+              !check_q.valid || words_t'(check_q.words) <= words_t'(PoolSegWords))
   `MTM_ASSERT(GrantOnlyFree, pool_grant_o |-> pool_free_valid_i)
   `MTM_ASSERT(LendOnlyEnabled, pool_grant_o && lend |-> egress_en_i[pool_grant_port_o])
   `MTM_ASSERT(NoAckWhileHeld, rsv_hold_i |-> be_rsv_ack_o == '0)
@@ -530,7 +533,7 @@ module mtm_reserve_be
     `MTM_ASSERT(
         FixedCountBounded,
         fix_count_t'(place_q[q].fix_count - read_evt_i[q].fixed_release) <= fix_count_t'(SegWords))
-    `MTM_ASSERT(OffsetInSegment, place_q[q].offset <= offset_t'(SegWords))
+    `MTM_ASSERT(OffsetInSegment, place_q[q].offset <= offset_t'(PoolSegWords))
     `MTM_ASSERT(PoolOffsetNeverZero, place_q[q].in_pool |-> place_q[q].offset != '0)
     `MTM_ASSERT(IdleReturnOneRecord,
                 idle_return[q] |-> !later_records[q] && !read_evt_i[q].retire &&

@@ -8,7 +8,7 @@ package mtm_check_pkg;
   endfunction
 
   function automatic seg_t seg_of_bank(bank_t bank);
-    return seg_t'((int'(bank) - NumFixedBanks) >> FixedShift);
+    return seg_t'((int'(bank) - NumFixedBanks) >> PoolSegShift);
   endfunction
 
 endpackage

@@ -71,9 +71,9 @@ module mtm_core_checker
   always_comb begin
     for (int unsigned s = 0; s < NumPoolSegs; s++) begin
       seg_unread[s] = 1'b0;
-      for (int unsigned b = 0; b < FixedBanks; b++) begin
-        seg_unread[s] |= |(held_q[NumFixedBanks+(s<<FixedShift)+b] &
-                           ~read_q[NumFixedBanks+(s<<FixedShift)+b]);
+      for (int unsigned b = 0; b < PoolSegBanks; b++) begin
+        seg_unread[s] |= |(held_q[NumFixedBanks+(s<<PoolSegShift)+b] &
+                           ~read_q[NumFixedBanks+(s<<PoolSegShift)+b]);
       end
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
@@ -127,8 +127,8 @@ module mtm_core_checker
           if ((be_read_evt_i[p].seg_free && be_read_evt_i[p].seg == seg_t'(s)) ||
               (pool_idle_free_i[p] && pool_idle_seg_i[p] == seg_t'(s))) begin
             seg_held_q[s] <= 1'b0;
-            for (int unsigned b = 0; b < FixedBanks; b++) begin
-              held_q[NumFixedBanks+(s<<FixedShift)+b] <= '0;
+            for (int unsigned b = 0; b < PoolSegBanks; b++) begin
+              held_q[NumFixedBanks+(s<<PoolSegShift)+b] <= '0;
             end
           end
           if (egr_evt_i[p].too_long && seg_held_q[s] && seg_owner_q[s] == port_t'(p)) begin
@@ -264,7 +264,7 @@ module mtm_core_checker
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     if (q < NumPorts) begin : g_best_effort
       `MTM_ASSERT(RoomBound, int'(vpos_t'(rsv_ptr_i[q] - release_i[q])) <=
-                  int'(SegWords) * (1 + held_count[q]))
+                  int'(SegWords) + int'(PoolSegWords) * held_count[q])
     end else begin : g_scheduled
       `MTM_ASSERT(RoomBound, vpos_t'(rsv_ptr_i[q] - release_i[q]) <= vpos_t'(SegWords))
     end
