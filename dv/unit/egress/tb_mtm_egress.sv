@@ -7,6 +7,7 @@ module tb_mtm_egress;
   localparam int MaxCycles = 600000;
   localparam int ReopenLatency = 8;
   localparam int RandomFrames = 120;
+  localparam int PoolWords = PoolSegBanks * BankWords;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -249,8 +250,8 @@ module tb_mtm_egress;
     int bank;
     int row;
     if (pool) begin
-      bank = 2 * NumPorts * FixedBanks + s * FixedBanks + k % FixedBanks;
-      row  = k / FixedBanks;
+      bank = 2 * NumPorts * FixedBanks + s * PoolSegBanks + k % PoolSegBanks;
+      row  = k / PoolSegBanks;
     end else begin
       bank = queue_index(1'b0) * FixedBanks + (k % SegWords) % FixedBanks;
       row  = ((k % SegWords) / FixedBanks) % BankWords;
@@ -260,7 +261,7 @@ module tb_mtm_egress;
   endfunction
 
   function automatic int grant_seg();
-    for (int s = 0; s < NumPoolSegs - int'(ring_banks(ring_size)) / FixedBanks; s++) begin
+    for (int s = 0; s < NumPoolSegs - int'(ring_banks(ring_size)) / PoolSegBanks; s++) begin
       if (!seg_held[s]) begin
         seg_held[s] = 1'b1;
         link_set[s] = 1'b0;
@@ -319,12 +320,12 @@ module tb_mtm_egress;
         for (int k = 0; k < w; k++) place_word(v + k, 1'b0, 0, model_fixed + k);
         model_fixed = (model_fixed + w) % (2 * SegWords);
       end
-    end else if (model_offset + w <= SegWords) begin
+    end else if (model_offset + w <= PoolWords) begin
       for (int k = 0; k < w; k++) place_word(v + k, 1'b1, model_seg, model_offset + k);
       model_offset += w;
     end else begin
       int head;
-      head = SegWords - model_offset;
+      head = PoolWords - model_offset;
       for (int k = 0; k < head; k++) place_word(v + k, 1'b1, model_seg, model_offset + k);
       if (pool) begin
         int next;
@@ -881,7 +882,7 @@ module tb_mtm_egress;
     s = -1;
     if (held.size() != 0) begin
       s = held[0].seg;
-      expect_free = vpos_not_behind_tb(int'(be_release), held[0].origin + SegWords) &&
+      expect_free = vpos_not_behind_tb(int'(be_release), held[0].origin + PoolWords) &&
           link_set[s] && (link_from[s] <= cycle - 1);
     end
     if (be_read_evt.seg_free != expect_free) begin
@@ -1419,13 +1420,13 @@ module tb_mtm_egress;
     drain();
     expect_pool(frees, retires, 1'b1, "frame in a pool segment");
 
-    fill_pool(SegWords - 40);
+    fill_pool(PoolWords - 40);
     f = plan_be_words(cycle + 2, 200, 1'b1);
     expect_frame(f, StartAny, 0);
     drain();
     expect_pool(frees + 1, retires, 1'b1, "frame into a new segment");
 
-    fill_pool(SegWords - 10);
+    fill_pool(PoolWords - 10);
     f = plan_be_words(cycle + 2, 300, 1'b0);
     expect_frame(f, StartAny, 0);
     f = plan_be_words(cycle + 2, 100, 1'b0);
@@ -1444,14 +1445,14 @@ module tb_mtm_egress;
     be_open_from = cycle + 100000;
     f = plan_be_words(cycle + 2, 300, 1'b1);
     expect_frame(f, StartAny, 0);
-    fill_pool(SegWords - 20);
+    fill_pool(PoolWords - 20);
     f = plan_be_words(cycle + 2, 100, 1'b0);
     expect_frame(f, StartAny, 0);
     f = plan_be_words(cycle + 2, 50, 1'b0);
     expect_frame(f, StartAny, 0);
     f = plan_be_words(cycle + 2, 200, 1'b1);
     expect_frame(f, StartAny, 0);
-    fill_pool(SegWords - 5);
+    fill_pool(PoolWords - 5);
     f = plan_be_words(cycle + 2, 30, 1'b0);
     expect_frame(f, StartAny, 0);
     wait_cycles(100);
@@ -1473,7 +1474,7 @@ module tb_mtm_egress;
     retires = count_retire;
     f = plan_be_words(cycle + 2, 100, 1'b1);
     expect_frame(f, StartAny, 0);
-    fill_pool(SegWords - 3);
+    fill_pool(PoolWords - 3);
     drain();
 
     be_open_from = cycle + 100000;
@@ -1503,7 +1504,7 @@ module tb_mtm_egress;
     watch2_bank = -1;
     expect_pool(frees + 1, retires, 1'b1, "put-back across a segment end");
 
-    fill_pool(SegWords - 7);
+    fill_pool(PoolWords - 7);
     f = plan_be_words(cycle + 2, 20, 1'b0);
     expect_frame(f, StartAny, 0);
     drain();
@@ -1521,7 +1522,7 @@ module tb_mtm_egress;
     drops = count_too_long;
     f = plan_be_words(cycle + 2, 40, 1'b1);
     expect_frame(f, StartAny, 0);
-    fill_pool(SegWords - 2);
+    fill_pool(PoolWords - 2);
     drain();
 
     be_never_fits = 1'b1;
@@ -1534,7 +1535,7 @@ module tb_mtm_egress;
 
     f = plan_be_words(cycle + 2, 80, 1'b1);
     expect_frame(f, StartAny, 0);
-    fill_pool(SegWords - 30);
+    fill_pool(PoolWords - 30);
     f = plan_be_words(cycle + 2, 90, 1'b0);
     expect_frame(f, StartAny, 0);
     drain();
@@ -1553,7 +1554,7 @@ module tb_mtm_egress;
         f = plan_be_words(cycle + 2, 64, 1'b1);
         expect_frame(f, StartAny, 0);
       end
-      fill_pool(SegWords);
+      fill_pool(PoolWords);
       drain();
       wait_cycles(200);
       expect_pool(frees + i, retires, 1'b1, "segment ending with a frame");
@@ -1577,7 +1578,7 @@ module tb_mtm_egress;
     for (int i = 0; i < 2; i++) begin
       f = plan_be_words(cycle + 2, 150, 1'b1);
       expect_frame(f, StartAny, 0);
-      if (i == 1) fill_pool(SegWords);
+      if (i == 1) fill_pool(PoolWords);
       drain();
       idle_return_on = 1'b1;
       wait_cycles(10);
@@ -1606,9 +1607,9 @@ module tb_mtm_egress;
   function automatic int choose_place(int w, bit want_pool);
     bit pool_ok;
     int fixed_words;
-    if (model_in_pool && model_offset + w <= SegWords) return 0;
+    if (model_in_pool && model_offset + w <= PoolWords) return 0;
     pool_ok = seg_free_exists() && (model_in_pool || records.size() < 2);
-    fixed_words = model_in_pool ? w - (SegWords - model_offset) : w;
+    fixed_words = model_in_pool ? w - (PoolWords - model_offset) : w;
     if (want_pool && pool_ok) return 1;
     if (fixed_room(fixed_words)) return 0;
     return pool_ok ? 1 : -1;
@@ -1631,11 +1632,11 @@ module tb_mtm_egress;
       int w;
       int place;
       w = 2 + int'($urandom_range(MaxFrameWords - 2));
-      if (model_in_pool && SegWords - model_offset >= 2 &&
-          SegWords - model_offset <= MaxFrameWords && $urandom_range(
+      if (model_in_pool && PoolWords - model_offset >= 2 &&
+          PoolWords - model_offset <= MaxFrameWords && $urandom_range(
               3
           ) == 0) begin
-        w = SegWords - model_offset;
+        w = PoolWords - model_offset;
       end
       place = choose_place(w, $urandom_range(2) == 0);
       while (place < 0 || vmask(
@@ -1773,7 +1774,7 @@ module tb_mtm_egress;
     expect_frame(f, StartAny, 0);
     f = plan_ring(cycle + 3, 200, 40, 1'b1);
     expect_frame(f, StartAny, 0);
-    fill_pool(SegWords - 1);
+    fill_pool(PoolWords - 1);
     f = plan_ring(cycle + 2, 64, 20, 1'b1);
     expect_frame(f, StartAny, 0);
     f = plan_be_words(cycle + 3, 50, 1'b0);
@@ -1783,7 +1784,7 @@ module tb_mtm_egress;
 
     f = plan_be_words(cycle + 2, 100, 1'b1);
     expect_frame(f, StartAny, 0);
-    fill_pool(SegWords);
+    fill_pool(PoolWords);
     f = plan_ring(cycle + 2, 150, 30, 1'b0);
     expect_frame(f, StartAny, 0);
     drain();

@@ -130,7 +130,7 @@ module tb_mtm_pool;
   endfunction
 
   function automatic bit claims(ring_size_e size, int seg);
-    return seg >= S - banks_of(size) / FixedBanks;
+    return seg >= S - banks_of(size) / PoolSegBanks;
   endfunction
 
   function automatic int occupancy_m();

@@ -10,6 +10,7 @@ module tb_mtm_reserve;
   localparam int AgeMax = (1 << AgeW) - 1;
   localparam int N = NumPorts;
   localparam int S = NumPoolSegs;
+  localparam int PoolWords = PoolSegBanks * BankWords;
   localparam int SlowDest = 3;
   localparam int RingQ = NumQueues;
   localparam int RingMod = 1 << RingVposW;
@@ -401,7 +402,7 @@ module tb_mtm_reserve;
   endfunction
 
   function automatic bit seg_claimed(ring_size_e size, int seg);
-    return seg >= S - ring_bank_count(size) / FixedBanks;
+    return seg >= S - ring_bank_count(size) / PoolSegBanks;
   endfunction
 
   // a claimed segment held by a queue, lent while the ring was empty
@@ -424,14 +425,16 @@ module tb_mtm_reserve;
     return word;
   endfunction
 
-  // a segment of either kind: word k in bank base + k mod F, row k div F
+  // a segment of either kind: word k in bank base + k mod B, row k div B, B banks a segment
   function automatic int seg_bank(bit pool, int seg, int queue, int word);
-    int first_bank = pool ? NumFixedBanks + seg * FixedBanks : queue * FixedBanks;
-    return first_bank + (word % SegWords) % FixedBanks;
+    int banks = pool ? PoolSegBanks : FixedBanks;
+    int first_bank = pool ? NumFixedBanks + seg * PoolSegBanks : queue * FixedBanks;
+    return first_bank + (word % (banks * BankWords)) % banks;
   endfunction
 
-  function automatic int seg_row(int word);
-    return ((word % SegWords) / FixedBanks) % BankWords;
+  function automatic int seg_row(bit pool, int word);
+    int banks = pool ? PoolSegBanks : FixedBanks;
+    return ((word % (banks * BankWords)) / banks) % BankWords;
   endfunction
 
   function automatic int bank_of(int queue, int vpos);
@@ -439,7 +442,7 @@ module tb_mtm_reserve;
   endfunction
 
   function automatic int row_of(int vpos);
-    return seg_row(vpos);
+    return seg_row(0, vpos);
   endfunction
 
   function automatic void place_word(int c, int vpos, output int bank, output int row);
@@ -460,7 +463,7 @@ module tb_mtm_reserve;
       word = part.start + k;
     end
     bank = seg_bank(part.pool, part.seg, ctx_m[c].queue, word);
-    row  = seg_row(word);
+    row  = seg_row(part.pool, word);
   endfunction
 
   function automatic int oldest(int queue);
@@ -880,7 +883,7 @@ module tb_mtm_reserve;
   function automatic void be_place(int q, int words, int port, output bit ok,
                                    output rsv_status_e status);
     int used = distance(release_m[q], ptr_m[q]);
-    longint capacity = longint'(SegWords) * (64'(1) + 64'(held_m[q]));
+    longint capacity = longint'(SegWords) + longint'(PoolWords) * longint'(held_m[q]);
     bit above = 1024 * longint'(used) > longint'(cfg_m.threshold) * capacity;
     int fixed_free = SegWords - fix_wrap(queue_m[q].fix_count - int'(evt_m[q].fixed_release));
     int records = record_m[q].size();
@@ -914,7 +917,7 @@ module tb_mtm_reserve;
         queue_m[q].in_pool = 1;
         queue_m[q].seg = free_seg;
         queue_m[q].offset = words;
-        if (words == SegWords) seg_end = free_seg;
+        if (words == PoolWords) seg_end = free_seg;
       end else if (words <= fixed_free) begin
         kind = PlaceFixed;
         first = '{pool: 0, seg: 0, start: queue_m[q].fix_count % SegWords};
@@ -925,16 +928,16 @@ module tb_mtm_reserve;
       int offset = queue_m[q].offset;
       int seg = queue_m[q].seg;
       first = '{pool: 1, seg: seg, start: offset};
-      if (offset + words <= SegWords) begin
+      if (offset + words <= PoolWords) begin
         kind = PlaceSegment;
         queue_m[q].offset = offset + words;
-        if (queue_m[q].offset == SegWords) begin
+        if (queue_m[q].offset == PoolWords) begin
           seg_end = seg;
           n_exact_end++;
         end
         want_pool = 0;
       end else begin
-        int head = SegWords - offset;
+        int head = PoolWords - offset;
         int rest = words - head;
         want_pool = cfg_m.enable && (above || rest > fixed_free);
         split = head;
@@ -949,7 +952,7 @@ module tb_mtm_reserve;
           if (seg_claimed(ring_size_m, free_seg)) n_lent++;
           queue_m[q].seg = free_seg;
           queue_m[q].offset = rest;
-          if (rest == SegWords) seg_end = free_seg;
+          if (rest == PoolWords) seg_end = free_seg;
         end else if (rest <= fixed_free) begin
           kind = PlaceReturn;
           second = '{pool: 0, seg: 0, start: queue_m[q].fix_count % SegWords};
@@ -1020,7 +1023,7 @@ module tb_mtm_reserve;
         int fixed_free = SegWords - fix_wrap(queue_m[d].fix_count - int'(evt_m[d].fixed_release));
         bit room;
         if (!queue_m[d].in_pool) room = fixed_free >= 1;
-        else if (queue_m[d].offset < SegWords) room = 1;
+        else if (queue_m[d].offset < PoolWords) room = 1;
         else room = fixed_free >= 1;
         if (egress_en_m[d] && used < RefLimit && room) accepted[d] = 1'b1;
       end
@@ -1071,12 +1074,12 @@ module tb_mtm_reserve;
       if (accepted[d]) begin
         int fixed_words = 0;
         int seg_end = -1;
-        if (queue_m[d].in_pool && queue_m[d].offset < SegWords) begin
+        if (queue_m[d].in_pool && queue_m[d].offset < PoolWords) begin
           int seg = queue_m[d].seg;
           ref_bank_m[d] = seg_bank(1, seg, d, queue_m[d].offset);
-          ref_row_m[d]  = seg_row(queue_m[d].offset);
+          ref_row_m[d]  = seg_row(1, queue_m[d].offset);
           queue_m[d].offset++;
-          if (queue_m[d].offset == SegWords) seg_end = seg;
+          if (queue_m[d].offset == PoolWords) seg_end = seg;
           n_ref_segment++;
         end else begin
           if (queue_m[d].in_pool) begin
@@ -1091,7 +1094,7 @@ module tb_mtm_reserve;
             n_ref_fixed++;
           end
           ref_bank_m[d] = seg_bank(0, 0, d, queue_m[d].fix_count % SegWords);
-          ref_row_m[d] = seg_row(queue_m[d].fix_count % SegWords);
+          ref_row_m[d] = seg_row(0, queue_m[d].fix_count % SegWords);
           queue_m[d].fix_count = fix_wrap(queue_m[d].fix_count + 1);
           fixed_words = 1;
         end
@@ -1898,15 +1901,14 @@ module tb_mtm_reserve;
     be_expect(p, queue, 236, PlaceFixed, "fit, fixed 3");
     be_expect(p, queue, 40, PlaceDetour, "fit, 40 words over 24 free");
     be_expect(p, queue, 382, PlaceSegment, "fit, segment 1");
-    be_expect(p, queue, 382, PlaceSegment, "fit, segment 2");
     be_expect(p, queue, 300, PlaceContinue, "fit, across the end into a new segment");
-    expect_that(ctx_m[p].split == 220, "fit, split of the crossing frame");
+    expect_that(ctx_m[p].split == PoolWords - 422, "fit, split of the crossing frame");
     release_frames(queue, 3);
     expect_that(fixed_free(queue) == SegWords, "fit, fixed words released");
-    be_expect(p, queue, 382, PlaceSegment, "fit, segment 3");
-    be_expect(p, queue, 382, PlaceSegment, "fit, segment 4");
+    be_expect(p, queue, 250, PlaceSegment, "fit, segment 2");
     be_expect(p, queue, 300, PlaceReturn, "fit, across the end into the return point");
-    expect_that(ctx_m[p].split == 180 && ctx_m[p].second.start == 1000, "fit, return placement");
+    expect_that(ctx_m[p].split == PoolWords - 460 && ctx_m[p].second.start == 1000,
+                "fit, return placement");
     expect_that(record_m[queue].size() == 1 && held_m[queue] == 2, "fit, record and segments");
     be_expect(p, queue, 100, PlaceFixed, "fit, fixed after the return");
     drain(queue);
@@ -1927,9 +1929,8 @@ module tb_mtm_reserve;
     be_expect(p, queue, 40, PlaceDetour, "exact, detour");
     seg = queue_m[queue].seg;
     be_expect(p, queue, 382, PlaceSegment, "exact, segment 1");
-    be_expect(p, queue, 382, PlaceSegment, "exact, segment 2");
-    be_expect(p, queue, 220, PlaceSegment, "exact, to the segment end");
-    expect_that(queue_m[queue].offset == SegWords && !pool_link[seg].set, "exact, open link");
+    be_expect(p, queue, PoolWords - 422, PlaceSegment, "exact, to the segment end");
+    expect_that(queue_m[queue].offset == PoolWords && !pool_link[seg].set, "exact, open link");
     steps(3);
     expect_that(!pool_link[seg].set, "exact, link stays open");
     be_expect(p, queue, 50, PlaceContinue, "exact, next frame decides the continuation");
@@ -1938,9 +1939,8 @@ module tb_mtm_reserve;
 
     // the open end of a drained queue goes with the idle return
     be_expect(p, queue, 382, PlaceSegment, "exact, second segment 1");
-    be_expect(p, queue, 382, PlaceSegment, "exact, second segment 2");
-    be_expect(p, queue, 210, PlaceSegment, "exact, second segment end");
-    expect_that(queue_m[queue].offset == SegWords, "exact, second segment full");
+    be_expect(p, queue, PoolWords - 432, PlaceSegment, "exact, second segment end");
+    expect_that(queue_m[queue].offset == PoolWords, "exact, second segment full");
     returns = n_idle_return;
     drain(queue);
     expect_that(n_idle_return == returns + 1 && held_m[queue] == 0, "exact, idle return");
@@ -1959,21 +1959,22 @@ module tb_mtm_reserve;
     be_expect(p, queue, 40, PlaceDetour, "records, first detour");
     release_frames(queue, 3);
     be_expect(p, queue, 382, PlaceSegment, "records, segment 1");
-    be_expect(p, queue, 382, PlaceSegment, "records, segment 2");
     be_expect(p, queue, 300, PlaceReturn, "records, first return");
+    expect_that(fixed_free(queue) == SegWords - 300 + PoolWords - 422, "records, first return words");
     be_expect(p, queue, 382, PlaceFixed, "records, fixed 4");
-    be_expect(p, queue, 382, PlaceFixed, "records, fixed 5");
+    be_expect(p, queue, 252, PlaceFixed, "records, fixed 5");
     be_expect(p, queue, 300, PlaceDetour, "records, second detour");
     expect_that(record_m[queue].size() == 2, "records, two in use");
-    be_expect(p, queue, 382, PlaceSegment, "records, second segment 1");
-    be_expect(p, queue, 382, PlaceReturn, "records, second return");
+    be_expect(p, queue, PoolWords - 340, PlaceSegment, "records, second segment 1");
+    be_expect(p, queue, 80, PlaceReturn, "records, second return");
     expect_that(fixed_free(queue) == 140, "records, fixed free words");
 
     // each later detour returns with 40 words to the fixed segment
     for (int r = 3; r <= MaxDetours; r++) begin
       be_expect(p, queue, 300, PlaceDetour, $sformatf("records, detour %0d", r));
-      be_expect(p, queue, 382, PlaceSegment, $sformatf("records, segment of detour %0d", r));
-      be_expect(p, queue, 382, PlaceReturn, $sformatf("records, return %0d", r));
+      be_expect(p, queue, PoolWords - 340, PlaceSegment, $sformatf("records, segment of detour %0d",
+                                                                    r));
+      be_expect(p, queue, 80, PlaceReturn, $sformatf("records, return %0d", r));
     end
     last_free = 140 - 40 * (MaxDetours - 2);
     expect_that(record_m[queue].size() == MaxDetours && held_m[queue] == MaxDetours,
@@ -2012,7 +2013,7 @@ module tb_mtm_reserve;
     for (int k = 0; k < 4; k++) fill_request(5 + k, 11 + k, 382);
     settle();
     expect_that(
-        pool_status.in_use == seg_count_t'(S - N / 2 / FixedBanks) && pool_free_valid &&
+        pool_status.in_use == seg_count_t'(S - N / 2 / PoolSegBanks) && pool_free_valid &&
                     !ring_lent() && !ring_status.lent,
         "pool full, no lent segment for a disabled egress");
     lend_sweep();
@@ -2042,14 +2043,14 @@ module tb_mtm_reserve;
     set_pool(1, 0);
     for (int k = 0; k < 4; k++) drain(11 + k);
     drain(probe);
-    expect_that(free_count() == S - N / 2 / FixedBanks && pool_free_valid && !ring_status.lent,
+    expect_that(free_count() == S - N / 2 / PoolSegBanks && pool_free_valid && !ring_status.lent,
                 "pool full, no lending after the refusal");
     set_ring_size(RingFull, 1, "pool full, full ring again");
 
     // a ring that holds a frame lends nothing
     egress_stall[0] = 1;
     mc_expect(9, dests(0, 1), 20, RsvOk, dests(0, 1), "pool full, ring frame stored");
-    expect_that(free_count() == S - N / FixedBanks && lowest_free() == 0,
+    expect_that(free_count() == S - N / PoolSegBanks && lowest_free() == 0,
                 "pool full, a full ring claims N banks");
     egress_stall[0] = 0;
     drain(0);
@@ -2108,16 +2109,16 @@ module tb_mtm_reserve;
     be_expect(p, queue, 382, PlaceFixed, "fixed room, fixed 1");
     be_expect(p, queue, 382, PlaceFixed, "fixed room, fixed 2");
     be_expect(p, queue, 236, PlaceFixed, "fixed room, fixed 3");
-    be_expect(p, queue, 306, PlaceDetour, "fixed room, detour");
-    be_expect(p, queue, 306, PlaceSegment, "fixed room, segment 1");
-    be_expect(p, queue, 412, PlaceSegment, "fixed room, segment end");
+    be_expect(p, queue, 100, PlaceDetour, "fixed room, detour");
+    be_expect(p, queue, 100, PlaceSegment, "fixed room, segment 1");
+    be_expect(p, queue, PoolWords - 200, PlaceSegment, "fixed room, segment end");
     release_frames(queue, 3);
     be_expect(p, queue, 382, PlaceReturn, "fixed room, return with nothing in the segment");
     expect_that(ctx_m[p].split == 0, "fixed room, whole frame at the return point");
     be_expect(p, queue, 268, PlaceFixed, "fixed room, fixed 4");
     release_frames(queue, 2);
-    expect_that(distance(release_m[queue], ptr_m[queue]) == 1062 && fixed_free(queue) == 374,
-                "fixed room, 412 + 650 unread words");
+    expect_that(distance(release_m[queue], ptr_m[queue]) == PoolWords - 200 + 650 &&
+                fixed_free(queue) == 374, "fixed room, segment end and 650 unread words");
     set_pool(0, ThresholdReset);
     be_refused(p, queue, 382, RsvQueueFull, "fixed room, 382 words over 374 free");
     set_pool(1, ThresholdReset);
@@ -2375,9 +2376,8 @@ module tb_mtm_reserve;
     mc_expect(0, dests(queue, 0), 20, RsvOk, dests(queue, 0), "ref seg, reference in the segment");
     expect_that(n_ref_segment == segment_refs + 1, "ref seg, placed in the segment");
     be_expect(p, queue, 382, PlaceSegment, "ref seg, segment 1");
-    be_expect(p, queue, 382, PlaceSegment, "ref seg, segment 2");
-    be_expect(p, queue, SegWords - 805, PlaceSegment, "ref seg, to the segment end");
-    expect_that(queue_m[queue].offset == SegWords, "ref seg, segment full");
+    be_expect(p, queue, PoolWords - 423, PlaceSegment, "ref seg, to the segment end");
+    expect_that(queue_m[queue].offset == PoolWords, "ref seg, segment full");
     release_frames(queue, 3);
     mc_expect(0, dests(queue, 0), 20, RsvOk, dests(queue, 0), "ref seg, reference at the end");
     expect_that(n_ref_return == returns + 1 && !queue_m[queue].in_pool,
