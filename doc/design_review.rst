@@ -126,8 +126,11 @@ Findings on the first plan
      - A detour in a single pool bank takes one write a cycle, so two
        back-to-back long frames in it overflow a 512-word staging RAM.
      - high
-     - A pool segment is F pool banks striped like a fixed segment, and
-       staging holds 1024 words per port.
+     - Staging holds 1024 words per port. A pool segment holds 512 words
+       per bank, as the fixed segment does, so at most 511 older writes wait
+       ahead of a write on a pool bank, whether the segment has one bank or
+       two. The pool segment was two banks in the first version and is one
+       bank (G = 1) in this version.
      - Top-level tests ``uniform90`` (no loss with the pool enabled),
        ``hotspot4`` and ``hotspot8`` (pool on and off).
    * - 12
