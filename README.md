@@ -43,7 +43,7 @@ against a stepped time base.
   cut-through FIFO per port.
 - Best-effort frames stored whole in a 1024-word staging RAM per port and
   reserved at their exact length.
-- Pool segments of two banks lent to best-effort queues by separated
+- Pool segments of one bank lent to best-effort queues by separated
   allocation (threshold 70% by default, in 1/1024 steps), with up to four
   detour records per queue, release as the read position leaves a segment
   and return of idle queues to their fixed segment.
@@ -116,8 +116,9 @@ the large build unless stated. Targets come from the requirements.
 | the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,264 frames (4,602 fast, 4,471 slow, 3,751 wandering, 440 drain); none in 5,804 on the small build | `make test` (gate_rate, gate_rate.small) |
 | uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 6,891 of 6,891 frames delivered in 209,476 cycles, at most 26 pool segments held | `make test` (uniform90) |
 | the same on the small build | no loss | 3,451 of 3,451 frames delivered in 205,888 cycles, at most 15 pool segments held | `make test` (uniform90.small) |
-| hot-spot load, bias 4, hot output rotating every 5,000 cycles, 80,000 cycles per run, loss with the pool against loss without | at most 0.5 | 5.46% against 18.39% of frames, ratio 0.297 (0.282 by bytes) | `make test` (hotspot4) |
-| the same with bias 8 | at most 0.5 | 13.85% against 27.35% of frames, ratio 0.507 (0.500 by bytes), missed | `make test` (hotspot8) |
+| hot-spot load, bias 4, hot output rotating every 5,000 cycles, 80,000 cycles per run, loss with the pool against loss without | at most 0.5 | 4.30% against 18.39% of frames, ratio 0.234 (0.225 by bytes) | `make test` (hotspot4) |
+| the same with bias 8 | at most 0.5 | 13.17% against 27.35% of frames, ratio 0.482 (0.461 by bytes) | `make test` (hotspot8) |
+| the same with bias 8, 200,000 cycles per run | at most 0.5 | 13.54% against 26.88% of frames, ratio 0.504 (0.464 by bytes), missed | `make test` build of hotspot8, run with `+cycles=200000` |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) | `make test` (ring_broadcast, ring_broadcast_half) |
 | one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 29 of 30 killed, 1 waived (m31), none survived | `make mutants` |
 | buffer core proofs on the formal build, ring off and a one-bank ring | proved | all 19 tasks pass (nine in each configuration and the lending covers): words 11, value 12, order 12, segment holders 16 (15 with the ring), ring rules 16, bank owner of a write 20 cycles deep, the other bank rules unbounded (pdr), write granted within 17 cycles to depth 24, every cover reached, both lending pairs of finding 41 reached at step 12 | `make formal` |
@@ -128,10 +129,19 @@ the large build unless stated. Targets come from the requirements.
 
 ## Known issues
 
-- The hot-spot ratio at bias 8 is 0.507 against a target of at most 0.5
-  (hotspot8, listed in `dv/tests/known_failures.txt`). It was 0.572 with two
-  detour records per queue and 0.510 with four. The design review (finding
-  29) puts the limit in the total storage.
+- The hot-spot ratio at bias 8 is 0.504 over 200,000 cycles against a
+  target of at most 0.5 (hotspot8, listed in `dv/tests/known_failures.txt`).
+  Over the 80,000 cycles of the current test it is 0.482. With pool segments
+  of two banks it was 0.572 with two detour records per queue and 0.507 with
+  four over 80,000 cycles. The design review (finding 29) puts the limit in
+  the total storage.
+- The testbench's reference model still places best-effort frames in pool
+  segments of two banks (1024 words) and reads POOL_STATUS as six bits. The
+  tests in strict pool-model mode and the directed pool and ring tests that
+  assume that size were not run on this version and are expected to disagree
+  with it until the model follows the specification. The hot-spot tests use
+  the loose mode and are not affected. uniform90.small was not run on this
+  version.
 - ring_lend.small fails. For the holder's crossing frame with the ring empty
   the reference model allows a continuation, a return and pool_full alike,
   while the hand calculation says continuation, and which bound of the model
