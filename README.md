@@ -114,8 +114,8 @@ the large build unless stated. Targets come from the requirements.
 | the same on the small build | no error | no error in 1,045 open-gate and 3,489 held starts, 2,532 starts behind a busy egress, 230 steps (101 forward, 129 back) | `make test` (gate_schedule.small) |
 | best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | none in 18,977 frames, 9,308 of them judged at the covered rate because this time base runs up to 4% fast | `make test` (gate_schedule) |
 | the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,264 frames (4,602 fast, 4,471 slow, 3,751 wandering, 440 drain); none in 5,804 on the small build | `make test` (gate_rate, gate_rate.small) |
-| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 6,891 of 6,891 frames delivered in 209,476 cycles, at most 26 pool segments held | `make test` (uniform90) |
-| the same on the small build | no loss | 3,451 of 3,451 frames delivered in 205,888 cycles, at most 15 pool segments held | `make test` (uniform90.small) |
+| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 7,008 of 7,009 frames delivered in 207,028 cycles, one dropped as be_full, at most 38 of 64 pool segments held, missed | `make test` (uniform90) |
+| the same on the small build | no loss | not run on this version (3,451 of 3,451 with pool segments of two banks) | `make test` (uniform90.small) |
 | hot-spot load, bias 4, hot output rotating every 5,000 cycles, 80,000 cycles per run, loss with the pool against loss without | at most 0.5 | 4.30% against 18.39% of frames, ratio 0.234 (0.225 by bytes) | `make test` (hotspot4) |
 | the same with bias 8 | at most 0.5 | 13.17% against 27.35% of frames, ratio 0.482 (0.461 by bytes) | `make test` (hotspot8) |
 | the same with bias 8, 200,000 cycles per run | at most 0.5 | 13.54% against 26.88% of frames, ratio 0.504 (0.464 by bytes), missed | `make test` build of hotspot8, run with `+cycles=200000` |
@@ -152,9 +152,15 @@ the large build unless stated. Targets come from the requirements.
   queue whose fixed segment cannot take the frame.
 - The properties of the ring checker (`dv/formal/mtm_ring_checker.sv`) have
   faced planted faults only through their formal twins, not in simulation.
-- With the ring at N, uniform90 uses lent ring segments (up to 26 of 32
-  segments held). Pool segments are granted whole, so the occupancy at the
-  busiest moment is about half of the storage held. A queue that holds a lent
+- uniform90 drops one frame of 7,009 as be_full with pool segments of one
+  bank. A be_full drop with free segments means that the queue had all four
+  detour records in use and too few fixed free words. Segment ends come twice
+  as often as with two-bank segments, and a queue below its threshold returns
+  to its fixed segment at each of them, so a queue runs through its detour
+  records faster. The test also reports POOL_WATERMARK 38 above the 32
+  segments that the reference model still assumes.
+- With the ring at N, uniform90 uses lent ring segments (38 of 64 segments
+  held at most). A queue that holds a lent
   segment and stops draining keeps the ring refusing multicast frames until
   it has read past the segment, as the specification states.
 - `make formal` passes, but takes about 39 minutes on 2 cores against the 20
