@@ -67,20 +67,32 @@ package mtm_egress_pkg;
     return result;
   endfunction
 
+  function automatic logic [MaxDetours-1:0] run_enter_hits(vpos_t v,
+                                                           detour_t [MaxDetours-1:0] detour);
+    logic [MaxDetours-1:0] hits;
+    for (int unsigned r = 0; r < MaxDetours; r++) begin
+      hits[r] = detour[r].valid && (detour[r].leave == v);
+    end
+    return hits;
+  endfunction
+
+  // The leave positions of the valid records are distinct, so at most one record matches and
+  // the record fields are combined with an and-or select instead of a priority chain.
   function automatic run_t run_enter(run_t run, vpos_t v, detour_t [MaxDetours-1:0] detour);
-    run_t result;
+    logic       [MaxDetours-1:0] hits;
+    run_t                        result;
+    seg_t                        first;
+    fix_count_t                  ret_count;
+    hits = run_enter_hits(v, detour);
+    first = '0;
+    ret_count = '0;
+    for (int unsigned r = 0; r < MaxDetours; r++) begin
+      first |= hits[r] ? detour[r].first : '0;
+      ret_count |= hits[r] ? detour[r].ret_count : '0;
+    end
     result = run;
-    if (!run.pool) begin
-      for (int r = MaxDetours - 1; r >= 0; r--) begin
-        if (detour[r].valid && (detour[r].leave == v)) begin
-          result = '{
-              pool: 1'b1,
-              seg: detour[r].first,
-              origin: v,
-              ret_count: detour[r].ret_count
-          };
-        end
-      end
+    if (!run.pool && hits != '0) begin
+      result = '{pool: 1'b1, seg: first, origin: v, ret_count: ret_count};
     end
     return result;
   endfunction

@@ -144,10 +144,17 @@ module mtm_egress_runs
   `MTM_ASSERT(a_load_alone, !(ptr_load_i && hdr_issue_i))
   `MTM_ASSERT(a_chain_in_run, chain_i |-> ptr_load_i && data_ready_o)
 
+  // at most one record leaves at a position
+  `MTM_ASSERT(a_ptr_one_record, $onehot0(run_enter_hits(ptr_i, detour_i)))
+  `MTM_ASSERT(a_next_one_record, $onehot0(run_enter_hits(next_i + 1'b1, detour_i)))
+  `MTM_ASSERT(a_release_one_record, $onehot0(run_enter_hits(release_new_i, detour_i)))
+
   // a segment end is passed only through a set link
-  `MTM_ASSERT(a_open_link_at_end, run_at_end(release_run_d.pool, release_run_d.origin, release_new_i
-                                  ) |-> (release_new_i - release_run_d.origin) == VposW'(PoolSegWords))
-  `MTM_ASSERT(a_ptr_open_link_at_end, !ptr_ready_o |-> (ptr_i - ptr_run.origin) == VposW'(PoolSegWords))
+  `MTM_ASSERT(a_open_link_at_end,
+              run_at_end(release_run_d.pool, release_run_d.origin, release_new_i
+              ) |-> (release_new_i - release_run_d.origin) == VposW'(PoolSegWords))
+  `MTM_ASSERT(a_ptr_open_link_at_end,
+              !ptr_ready_o |-> (ptr_i - ptr_run.origin) == VposW'(PoolSegWords))
   `MTM_ASSERT(
       a_seg_free_release_run,
       read_evt_d.seg_free |-> release_run_q.pool && release_link.set && (read_evt_d.seg == release_run_q.seg))

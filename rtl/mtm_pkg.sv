@@ -10,6 +10,7 @@ package mtm_pkg;
   localparam int unsigned MaxFrameBytes = 28;
   localparam int unsigned MinFrameBytes = 4;
   localparam int unsigned NumDescs = 8;
+  localparam int unsigned MaxDetours = 4;
 `elsif MTM_BUILD_SMALL
   localparam int unsigned NumPorts = 8;
   localparam int unsigned NumBanks = 64;
@@ -19,6 +20,7 @@ package mtm_pkg;
   localparam int unsigned MaxFrameBytes = 1522;
   localparam int unsigned MinFrameBytes = 64;
   localparam int unsigned NumDescs = 256;
+  localparam int unsigned MaxDetours = 8;
 `else
   localparam int unsigned NumPorts = 16;
   localparam int unsigned NumBanks = 128;
@@ -28,6 +30,7 @@ package mtm_pkg;
   localparam int unsigned MaxFrameBytes = 1522;
   localparam int unsigned MinFrameBytes = 64;
   localparam int unsigned NumDescs = 512;
+  localparam int unsigned MaxDetours = 8;
 `endif
 
   // word and frame geometry
@@ -68,7 +71,6 @@ package mtm_pkg;
   localparam int unsigned PoolSegW = (NumPoolSegs > 1) ? $clog2(NumPoolSegs) : 1;
   localparam int unsigned SegCountW = $clog2(NumPoolSegs + 1);
   localparam int unsigned FixCountW = SegW + 1;
-  localparam int unsigned MaxDetours = 4;
   localparam int unsigned ThresholdW = 10;
   localparam int unsigned ThresholdReset = 717;
 
@@ -392,7 +394,7 @@ package mtm_pkg;
     if (run.pool) begin
       cmd.bank = bank_t'(NumFixedBanks + ((int'(run.seg) << PoolSegShift) |
                                           (int'(offset) & (PoolSegBanks - 1))));
-      cmd.row  = row_t'(int'(offset) >> PoolSegShift);
+      cmd.row = row_t'(int'(offset) >> PoolSegShift);
     end else begin
       cmd.bank = fixed_bank(q, offset);
       cmd.row  = fixed_row(offset);

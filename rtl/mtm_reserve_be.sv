@@ -59,14 +59,12 @@ module mtm_reserve_be
   localparam int unsigned LimitW = ThresholdW + SegCountW + 1;
   localparam int unsigned ScaleShift = ThresholdW - PoolSegWordW;
   localparam int unsigned CmpW = ((VposW + ScaleShift > LimitW) ? VposW + ScaleShift : LimitW) + 1;
-  localparam int unsigned RecordW = $clog2(MaxDetours + 1);
-  localparam int unsigned RecordIndexW = (MaxDetours > 1) ? $clog2(MaxDetours) : 1;
   localparam int unsigned WordsW = (RsvW > FixCountW) ? RsvW : FixCountW;
 
   typedef logic [OffsetW-1:0] offset_t;
   typedef logic [LimitW-1:0] limit_t;
   typedef logic [CmpW-1:0] cmp_t;
-  typedef logic [RecordW-1:0] record_count_t;
+  typedef logic [MaxDetours-1:0] record_map_t;
   typedef logic [WordsW-1:0] words_t;
 
   // request taken in the arbitration cycle
@@ -96,73 +94,75 @@ module mtm_reserve_be
     fix_count_t fix_count;
   } place_t;
 
-  port_t                                        next_port_d;
-  port_t                                        next_port_q;
-  portmap_t                                     mc_inflight;
-  logic          [NumPorts-1:0]                 eligible;
-  logic          [NumPorts-1:0]                 ack;
-  take_t                                        take_d;
-  take_t                                        take_q;
-  check_t                                       check_d;
-  check_t                                       check_q;
-  be_rsv_rsp_t   [NumPorts-1:0]                 rsp_d;
-  be_rsv_rsp_t   [NumPorts-1:0]                 rsp_q;
-  portmap_t                                     mc_drop_d;
-  portmap_t                                     mc_drop_q;
-  place_t        [NumPorts-1:0]                 place_d;
-  place_t        [NumPorts-1:0]                 place_q;
-  detour_t       [NumPorts-1:0][MaxDetours-1:0] detour_d;
-  detour_t       [NumPorts-1:0][MaxDetours-1:0] detour_q;
+  port_t                                      next_port_d;
+  port_t                                      next_port_q;
+  portmap_t                                   mc_inflight;
+  logic        [NumPorts-1:0]                 eligible;
+  logic        [NumPorts-1:0]                 ack;
+  take_t                                      take_d;
+  take_t                                      take_q;
+  check_t                                     check_d;
+  check_t                                     check_q;
+  be_rsv_rsp_t [NumPorts-1:0]                 rsp_d;
+  be_rsv_rsp_t [NumPorts-1:0]                 rsp_q;
+  portmap_t                                   mc_drop_d;
+  portmap_t                                   mc_drop_q;
+  place_t      [NumPorts-1:0]                 place_d;
+  place_t      [NumPorts-1:0]                 place_q;
+  detour_t     [NumPorts-1:0][MaxDetours-1:0] detour_d;
+  detour_t     [NumPorts-1:0][MaxDetours-1:0] detour_q;
 
   // queue figures, formed for every queue before the target is selected
-  vpos_t         [NumPorts-1:0]                 used;
-  limit_t        [NumPorts-1:0]                 limit;
-  logic          [NumPorts-1:0]                 above;
-  fix_count_t    [NumPorts-1:0]                 fixed_free;
-  record_count_t [NumPorts-1:0]                 records;
-  fix_count_t    [NumPorts-1:0]                 newest_return;
-  logic          [NumPorts-1:0]                 later_records;
-  logic          [NumPorts-1:0]                 idle_return;
-  logic          [NumPorts-1:0]                 retire;
+  vpos_t       [NumPorts-1:0]                 used;
+  limit_t      [NumPorts-1:0]                 limit;
+  logic        [NumPorts-1:0]                 above;
+  fix_count_t  [NumPorts-1:0]                 fixed_free;
+  record_map_t [NumPorts-1:0]                 record_valid;
+  record_map_t [NumPorts-1:0]                 record_slot;
+  logic        [NumPorts-1:0]                 records_full;
+  fix_count_t  [NumPorts-1:0]                 newest_return;
+  logic        [NumPorts-1:0]                 later_records;
+  logic        [NumPorts-1:0]                 idle_return;
+  logic        [NumPorts-1:0]                 retire;
 
   // one-word reference placement, formed for every queue
-  logic          [NumPorts-1:0]                 ref_fits;
-  logic          [NumPorts-1:0]                 ref_to_return;
-  logic          [NumPorts-1:0]                 ref_ok;
-  place_t        [NumPorts-1:0]                 ref_next;
-  bank_cmd_t     [NumPorts-1:0]                 ref_place;
+  logic        [NumPorts-1:0]                 ref_fits;
+  logic        [NumPorts-1:0]                 ref_to_return;
+  logic        [NumPorts-1:0]                 ref_ok;
+  place_t      [NumPorts-1:0]                 ref_next;
+  bank_cmd_t   [NumPorts-1:0]                 ref_place;
 
   // decision
-  place_t                                       place;
-  vpos_t                                        rsv_ptr;
-  logic                                         target_above;
-  fix_count_t                                   target_free;
-  record_count_t                                target_records;
-  offset_t                                      seg_room;
-  logic                                         fits_seg;
-  words_t                                       first_words;
-  words_t                                       need;
-  logic                                         want_pool;
-  logic                                         lend;
-  logic                                         seg_free;
-  logic                                         take_pool;
-  logic                                         fits_fixed;
-  logic                                         ok;
-  rsv_status_e                                  status;
-  logic                                         detour;
-  logic                                         continue_pool;
-  logic                                         return_fixed;
-  run_t                                         first_run;
-  run_t                                         second_run;
-  rsv_t                                         split;
-  place_t                                       place_next;
+  place_t                                     place;
+  vpos_t                                      rsv_ptr;
+  logic                                       target_above;
+  fix_count_t                                 target_free;
+  logic                                       target_full;
+  offset_t                                    seg_room;
+  logic                                       fits_seg;
+  words_t                                     first_words;
+  words_t                                     need;
+  logic                                       want_pool;
+  logic                                       lend;
+  logic                                       seg_free;
+  logic                                       take_pool;
+  logic                                       fits_fixed;
+  logic                                       ok;
+  rsv_status_e                                status;
+  logic                                       detour;
+  logic                                       continue_pool;
+  logic                                       return_fixed;
+  run_t                                       first_run;
+  run_t                                       second_run;
+  rsv_t                                       split;
+  place_t                                     place_next;
 
   // multicast decision
-  logic                                         ring_on;
-  logic                                         ring_fits;
-  portmap_t                                     accepted;
-  logic                                         mc_ok;
-  logic                                         mc_counted;
+  logic                                       ring_on;
+  logic                                       ring_fits;
+  portmap_t                                   accepted;
+  logic                                       mc_ok;
+  logic                                       mc_counted;
 
   // a multicast request waits while one of its queues holds a pending reference or is named by a
   // multicast request in the pipeline, and the round robin passes over it
@@ -240,11 +240,9 @@ module mtm_reserve_be
       limit[q] = limit_t'(pool_cfg_i.threshold) * (limit_t'(pool_held_i[q]) + limit_t'(FixedSegs));
       above[q] = (cmp_t'(used[q]) << ScaleShift) > cmp_t'(limit[q]);
       fixed_free[q] = fix_count_t'(SegWords) - (place_q[q].fix_count - read_evt_i[q].fixed_release);
-      records[q] = '0;
       newest_return[q] = '0;
       later_records[q] = 1'b0;
       for (int unsigned r = 0; r < MaxDetours; r++) begin
-        records[q] = records[q] + record_count_t'(detour_q[q][r].valid);
         if (detour_q[q][r].valid) begin
           newest_return[q] = detour_q[q][r].ret_count;
         end
@@ -252,7 +250,17 @@ module mtm_reserve_be
           later_records[q] = 1'b1;
         end
       end
-      records[q] = records[q] - record_count_t'(read_evt_i[q].retire);
+
+      // records fill from index 0, so the free one follows the last valid one after the shift
+      record_valid[q] = '0;
+      for (int unsigned r = 0; r < MaxDetours; r++) begin
+        record_valid[q][r] = detour_q[q][r].valid;
+      end
+      if (read_evt_i[q].retire) begin
+        record_valid[q] = record_valid[q] >> 1;
+      end
+      record_slot[q]  = ~record_valid[q] & {record_valid[q][MaxDetours-2:0], 1'b1};
+      records_full[q] = record_valid[q][MaxDetours-1];
     end
   end
 
@@ -295,14 +303,14 @@ module mtm_reserve_be
     rsv_ptr = rsv_ptr_i[check_q.target];
     target_above = above[check_q.target];
     target_free = fixed_free[check_q.target];
-    target_records = records[check_q.target];
+    target_full = records_full[check_q.target];
 
     seg_room = offset_t'(PoolSegWords) - place.offset;
     fits_seg = place.in_pool && offset_t'(check_q.words) <= seg_room;
     first_words = place.in_pool ? words_t'(seg_room) : '0;
     need = words_t'(check_q.words) - first_words;
     want_pool = pool_cfg_i.enable && (target_above || need > words_t'(target_free)) &&
-        (place.in_pool || target_records < record_count_t'(MaxDetours));
+        (place.in_pool || !target_full);
     // a segment of the empty ring goes only to a queue whose egress is enabled
     lend = ring_claims(ring_size_i, pool_free_seg_i);
     seg_free = pool_free_valid_i && (!lend || egress_en_i[check_q.target]);
@@ -425,13 +433,15 @@ module mtm_reserve_be
         place_d[q] = ref_next[q];
       end
     end
-    if (detour) begin
-      detour_d[check_q.target][target_records[RecordIndexW-1:0]] = '{
-          valid: 1'b1,
-          leave: rsv_ptr,
-          first: pool_free_seg_i,
-          ret_count: place.fix_count
-      };
+    for (int unsigned r = 0; r < MaxDetours; r++) begin
+      if (detour && record_slot[check_q.target][r]) begin
+        detour_d[check_q.target][r] = '{
+            valid: 1'b1,
+            leave: rsv_ptr,
+            first: pool_free_seg_i,
+            ret_count: place.fix_count
+        };
+      end
     end
   end
 
@@ -502,8 +512,7 @@ module mtm_reserve_be
 
   // assertions
   `MTM_ASSERT(OneAckPerCycle, $onehot0(be_rsv_ack_o))
-  `MTM_ASSERT(WordsFitSegment,
-              !check_q.valid || words_t'(check_q.words) <= words_t'(PoolSegWords))
+  `MTM_ASSERT(WordsFitSegment, !check_q.valid || words_t'(check_q.words) <= words_t'(PoolSegWords))
   `MTM_ASSERT(GrantOnlyFree, pool_grant_o |-> pool_free_valid_i)
   `MTM_ASSERT(LendOnlyEnabled, pool_grant_o && lend |-> egress_en_i[pool_grant_port_o])
   `MTM_ASSERT(NoAckWhileHeld, rsv_hold_i |-> be_rsv_ack_o == '0)
@@ -528,6 +537,13 @@ module mtm_reserve_be
     for (genvar r = 1; r < MaxDetours; r++) begin : gen_check_record
       `MTM_ASSERT(RecordsInOrder, detour_q[q][r].valid |-> detour_q[q][r-1].valid)
     end
+    for (genvar r = 1; r < MaxDetours; r++) begin : gen_check_leave
+      for (genvar s = 0; s < r; s++) begin : gen_check_pair
+        `MTM_ASSERT(LeavesDistinct,
+                    detour_q[q][r].valid |-> detour_q[q][r].leave != detour_q[q][s].leave)
+      end
+    end
+    `MTM_ASSERT(OneFreeRecord, $onehot(record_slot[q]) || records_full[q])
     `MTM_ASSERT(RecordWhileInPool, place_q[q].in_pool |-> detour_q[q][0].valid)
     `MTM_ASSERT(RetireOnlyRecord, read_evt_i[q].retire |-> detour_q[q][0].valid)
     `MTM_ASSERT(
