@@ -1950,6 +1950,7 @@ module tb_mtm_reserve;
   task automatic test_all_records();
     int queue = 10;
     int p = 3;
+    int step;
     int last_free;
     set_pool(1, 1023);
     egress_stall[queue] = 1;
@@ -1969,14 +1970,16 @@ module tb_mtm_reserve;
     be_expect(p, queue, 80, PlaceReturn, "records, second return");
     expect_that(fixed_free(queue) == 140, "records, fixed free words");
 
-    // each later detour returns with 40 words to the fixed segment
+    // each later detour returns with step words to the fixed segment, so that the 140 free
+    // words last until the last record
+    step = 120 / (MaxDetours - 2);
     for (int r = 3; r <= MaxDetours; r++) begin
       be_expect(p, queue, 300, PlaceDetour, $sformatf("records, detour %0d", r));
-      be_expect(p, queue, PoolWords - 340, PlaceSegment, $sformatf("records, segment of detour %0d",
-                                                                    r));
-      be_expect(p, queue, 80, PlaceReturn, $sformatf("records, return %0d", r));
+      be_expect(p, queue, PoolWords - 300 - step, PlaceSegment,
+                $sformatf("records, segment of detour %0d", r));
+      be_expect(p, queue, 2 * step, PlaceReturn, $sformatf("records, return %0d", r));
     end
-    last_free = 140 - 40 * (MaxDetours - 2);
+    last_free = 140 - step * (MaxDetours - 2);
     expect_that(record_m[queue].size() == MaxDetours && held_m[queue] == MaxDetours,
                 "records, every record in use");
     expect_that(fixed_free(queue) == last_free, "records, fixed free words at the last record");
