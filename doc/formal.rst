@@ -714,8 +714,9 @@ The checker was run in the ring tests ``ring_order``, ``ring_desc``,
 and every test passed with the checker silent. A first version fired
 ``RingReadBeforeClear`` in each of the four tests it was run in, because it did not count the read of
 the last word, which reaches its bank in the cycle of the clear. The lending
-conditions of ``GrantOutsideRing`` and ``RingBankOnlyRing`` were added later
-and have not been simulated. No fault has been planted against this checker.
+conditions of ``GrantOutsideRing`` and ``RingBankOnlyRing`` were added later.
+Planted faults for every assertion of this checker are rows of the table
+below.
 
 Top-level checker
 -----------------
@@ -742,11 +743,12 @@ port's best-effort queue, unless it reads a ring bank whose segment no queue
 holds. A grant must name a segment that no queue holds. A segment must be
 released by its holder with every written word read, except a segment that
 held a frame dropped as too long, whose data words the egress skips unread.
-The checker takes the highest accepted destination of a multicast frame as
-the destination of its writes, because a ring frame cannot be told from a
-unicast frame at these signals. A ring write into a segment lent to that
-queue is therefore not caught by ``WriteOwnSegment``, and only
-``WriteOnFreeWord`` catches it, when it lands on an unread word.
+A ring frame is told from a unicast frame by the ring reservation position,
+which moves in the cycle of the ring frame's answer, as ``mtm_ring_checker``
+learns its ring writers. The writes of a ring frame must go to ring banks
+that no queue holds, and the pool writes of a unicast frame to a segment held
+by its destination's queue. A ring write into a segment lent to any queue,
+one of the frame's destinations included, fires ``WriteOwnSegment``.
 
 The reserve writes a multicast reference into each destination's best-effort
 queue through a writer of its own. The reference properties check these
@@ -767,17 +769,23 @@ Planted checker faults
 ``make checker-faults`` shows that each assertion can fire. Each row of
 ``checker_faults.txt`` names one line of the RTL, the line that replaces it,
 an assertion and a small-build top-level test. The rows are deliberate test
-bugs and never part of the product. The target copies the RTL and testbench
+bugs and never part of the product. Six rows of the ring checker plant their
+line in ``mtm_core_bind.sv`` instead, in the connection of one checker input
+(the words of a ring allocation, the next descriptor index or the read
+commands). These show that the assertion compares what it is given, but not
+that a fault of the RTL reaches it. The target copies the RTL and testbench
 once and plants every row's line in the copy behind a select, so that the
 copy holds the old line and each planted line of that place, and row k is
 active only with the plusarg ``+fault_row=k`` (k counts the rows of the table
 from 1). A continuous assignment or an if condition selects between
-right-hand sides or conditions, and a statement between whole statements.
+right-hand sides or conditions, a port connection between values, and a
+statement between whole statements.
 Without the plusarg no row is active. The copy is built once with the options
 of ``dv/run_tests.py``, with the generated C++ compiled without optimization.
 Each test of the rows is run first without a fault and must pass with every
 assertion silent. Each row then runs its test with its row selected, and
-passes when the test prints the named assertion of ``u_core_checker``. The
+passes when the test prints the named assertion of ``u_core_checker`` or
+``u_ring_checker``. The
 runs raise the Verilator and testbench error limits, so that every assertion
 of the failing cycle is printed. ``CHECKER_FAULTS`` runs the named rows in
 the order given, ``CHECKER_PARALLEL=2`` runs two tests at a time, and
@@ -935,14 +943,78 @@ shown to fire.
        its bank to an older write
      - ``ring_order.small``
      - fires at cycle 151
+   * - ``WriteOwnSegment``
+     - ``lent_ring_write``, ``mtm_pool``: the ring room ignores a lent segment, so a ring frame is written into it
+     - ``ring_lend.small``
+     - not run to the end
+   * - ``ReadOwnSegment``
+     - ``lent_ring_read``, ``mtm_pool``: the same fault, the ring frame read from the lent segment
+     - ``ring_lend.small``
+     - not run to the end
+   * - ``GrantOutsideRing``
+     - ``claimed_granted_in_use``, ``mtm_pool``: a claimed segment offered as free while the ring holds a frame
+     - ``ring_lend.small``
+     - not run to the end
+   * - ``RingBankOnlyRing``
+     - ``claimed_written_in_use``, ``mtm_pool``: the same fault, a unicast frame written into a ring bank
+     - ``ring_lend.small``
+     - not run to the end
+   * - ``RingWriteInRing``
+     - ``ring_write_outside``, ``mtm_reserve``: a ring frame placed as if the ring had N banks
+     - ``ring_broadcast_half.small``
+     - not run to the end
+   * - ``RingReadBeforeClear``
+     - ``ring_clear_unread``, ``mtm_egress_ring``: the descriptor bit cleared from the first beat on
+     - ``ring_broadcast.small``
+     - not run to the end
+   * - ``ClearOfSetBit``
+     - ``ring_clear_twice``, ``mtm_egress_ring``: the same fault, the bit cleared again at the last read
+     - ``ring_broadcast.small``
+     - not run to the end
+   * - ``ClearInOrder``
+     - ``ring_clear_behind``, ``mtm_egress_ring``: the same fault, the second clear behind a newer frame
+     - ``ring_broadcast.small``
+     - not run to the end
+   * - ``RefInBound``
+     - ``ref_never_written``, ``mtm_reserve``: a reference command never issued
+     - ``ring_order.small``
+     - not run to the end
+   * - ``RingRsvExact``
+     - ``alloc_words_short``, ``binding``: the allocation one word short
+     - ``ring_desc.small``
+     - not run to the end
+   * - ``RingReleaseExact``
+     - ``alloc_words_long``, ``binding``: the allocation one word long
+     - ``ring_desc.small``
+     - not run to the end
+   * - ``DescInOrder``
+     - ``desc_skipped``, ``binding``: the next descriptor index one ahead
+     - ``ring_order.small``
+     - not run to the end
+   * - ``RefWordRight``
+     - ``ref_other_desc``, ``binding``: the same input, the reference expected with the next index
+     - ``ring_order.small``
+     - not run to the end
+   * - ``RingReadOffered``
+     - ``read_off_rotation``, ``binding``: port 0 reads seen one bank over
+     - ``ring_broadcast.small``
+     - not run to the end
+   * - ``ReadsApart``
+     - ``reads_doubled``, ``binding``: the reads of port 0 seen on port 1 as well
+     - ``ring_broadcast.small``
+     - not run to the end
 
 
-Every row fires its named assertion. In most rows an assertion of the RTL
+Every row of the earlier table fires its named assertion. In most rows an assertion of the RTL
 itself fires in the same cycle or earlier, and the test log of each row names
 the first one. The last column names the first checker assertion printed when
 it is not the row's own, in the same cycle or before it. The rows of the
-ring and the references (``ring_without_room`` to ``ref_never_loses``) are
-new in this version.
+ring and the references (``ring_without_room`` to ``ref_never_loses``) came
+with the multicast ring. The rows from ``lent_ring_write`` on are new. Their
+run (``make checker-faults CHECKER_COMMIT=0338dba CHECKER_PARALLEL=2``) was
+started but had not built its copy when this version was committed, so none
+of them is shown to fire yet, and the base runs of the new checker
+attribution in ``WriteOwnSegment`` have not been seen either.
 
 Four rows of the earlier table were moved, because their lines no longer
 reached the assertion:

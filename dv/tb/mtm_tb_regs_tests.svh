@@ -25,7 +25,7 @@
   localparam word_t MapRingIdle = 32'h0000_000C;
   localparam word_t MapPoolCfgValue = 32'h0001_02CD;
   localparam word_t MapPoolCfgFields = 32'h0001_03FF;
-  localparam word_t MapSegmentFields = 32'h0000_003F;
+  localparam word_t MapSegmentFields = PoolCountMask;
   localparam word_t MapWordsFields = 32'h0001_FFFF;
   localparam int unsigned MapStream = 'h0100;
   localparam int unsigned MapQueueWatermark = 'h0200;
@@ -232,8 +232,9 @@
     rdata  = txn.rdata;
     slverr = txn.slverr;
     map_accesses++;
+    // only a RING_CFG write that can be taken waits for the reservation pipeline
     if (addr < MapGate && map_index.exists(addr) && txn.waits != 0 &&
-        !(write && addr == MapRingCfg && !(strb == 4'hF && wdata[1:0] == 2'd3)))
+        !(write && addr == MapRingCfg && strb == 4'hF && wdata[1:0] != 2'd3))
       map_fail("wait states", $sformatf(
                "%0s 0x%04x (%0s): expected no wait state, seen %0d",
                write ? "write" : "read",
