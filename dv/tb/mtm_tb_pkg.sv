@@ -737,7 +737,7 @@ package mtm_tb_pkg;
 
   // pool rules of the best-effort queues
   localparam int SegWords = FixedBanks * BankWords;
-  localparam int DetourRecords = 4;
+  localparam int DetourRecords = MaxDetours;
   // pool segments of the package's shape, F banks each or fewer
   localparam int PoolSegs = NumPoolSegs;
   localparam int PoolSegmentBanks = NumPoolBanks / NumPoolSegs;

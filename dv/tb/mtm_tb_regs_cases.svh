@@ -46,7 +46,7 @@
     above = longint'(1024) * hand_used[q] >
         longint'(hand_threshold) * (SegWords + HandSegWords * hand_held[q]);
     if (!hand_in_pool[q]) begin
-      want = hand_enable && hand_records[q] < 2 && (above || words > fixed_free);
+      want = hand_enable && hand_records[q] < DetourRecords && (above || words > fixed_free);
       if (want && hand_free > 0) begin
         hand_free--;
         hand_held[q]++;
