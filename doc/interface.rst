@@ -332,9 +332,9 @@ at reservation.
 While the queue's reservation position is in its fixed segment:
 
 * The frame detours when the pool is enabled (``POOL_CFG.ENABLE``), the queue
-  has a free detour record (a queue keeps at most four), a pool segment is
-  free, and either the queue is above its threshold or W exceeds the fixed
-  free words. It is placed at word 0 of the free segment with the lowest
+  has a free detour record (a queue keeps at most eight, four in the formal
+  build), a pool segment is free, and either the queue is above its threshold
+  or W exceeds the fixed free words. It is placed at word 0 of the free segment with the lowest
   number. The queue records a detour: the vpos of the frame (leave point),
   the segment, and the fixed count (return count). h grows by one.
 * Otherwise the frame is placed in the fixed segment when W is at most the
