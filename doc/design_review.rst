@@ -347,9 +347,17 @@ changed its plan before it was built.
        segments, and an ideal fully shared buffer of the same size reaches
        only 0.55 at bias 8.
      - high
-     - None in this version. The limit is the total storage, not the
-       placement rules. The hot-spot tests measure the ratio on the large
-       build with every pool bank in segments.
+     - Pool segments of one bank (G = 1) and eight detour records per queue.
+       A queue below its threshold goes back to its fixed segment at each
+       segment end and takes a new record at its next detour, so one-bank
+       segments use records twice as fast, and four records ran out under
+       this workload. A record takes 35 bits in the large build, 4,480
+       flops for the 16 queues. The leave points of valid records are
+       distinct, so the egress selects the matching record with an and-or
+       rather than a priority chain. The rest of the limit is the total
+       storage. The
+       hot-spot tests measure the ratio on the large build with every pool
+       bank in segments.
      - Top-level tests ``hotspot4`` and ``hotspot8`` (measured figures in the
        README).
    * - 30
@@ -450,7 +458,7 @@ wire.
      - Fix
      - Covered by
    * - 35
-     - A queue has four detour records in use, and its oldest record is
+     - A queue has every detour record in use, and its oldest record is
        retired in the cycle in which a new detour of the queue is decided and
        takes that record. The Murphi message model allows at most two records
        and has two pool segments, and the formal build has two pool segments,
@@ -461,7 +469,7 @@ wire.
      - The message model is also run with a record limit below its segment
        count (one record with two segments), so that the refusal and the
        reuse are explored at the smallest size. A directed pool test holds
-       four records, retires one in the cycle of a new detour and has the
+       every record, retires one in the cycle of a new detour and has the
        egress follow every leave point.
      - ``unit_reserve`` (every record in use before a refusal). The rest is
        not fixed in this version.
