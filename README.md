@@ -43,7 +43,7 @@ against a stepped time base.
   cut-through FIFO per port.
 - Best-effort frames stored whole in a 1024-word staging RAM per port and
   reserved at their exact length.
-- Pool segments of two banks lent to best-effort queues by separated
+- Pool segments of one bank lent to best-effort queues by separated
   allocation (threshold 70% by default, in 1/1024 steps), with up to four
   detour records per queue, release as the read position leaves a segment
   and return of idle queues to their fixed segment.
@@ -121,10 +121,11 @@ the large build unless stated. Targets come from the requirements.
 | the same on the small build | no error | no error in 1,045 open-gate and 3,489 held starts, 2,532 starts behind a busy egress, 230 steps (101 forward, 129 back) | `make test` (gate_schedule.small) |
 | best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | none in 18,977 frames, 9,308 of them judged at the covered rate because this time base runs up to 4% fast | `make test` (gate_schedule) |
 | the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,264 frames (4,602 fast, 4,471 slow, 3,751 wandering, 440 drain); none in 5,804 on the small build | `make test` (gate_rate, gate_rate.small) |
-| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 6,891 of 6,891 frames delivered in 209,476 cycles, at most 26 pool segments held | `make test` (uniform90) |
-| the same on the small build | no loss | 3,451 of 3,451 frames delivered in 205,888 cycles, at most 15 pool segments held | `make test` (uniform90.small) |
-| hot-spot load, bias 4, hot output rotating every 5,000 cycles, 80,000 cycles per run, loss with the pool against loss without | at most 0.5 | 5.46% against 18.39% of frames, ratio 0.297 (0.282 by bytes) | `make test` (hotspot4) |
-| the same with bias 8 | at most 0.5 | 13.85% against 27.35% of frames, ratio 0.507 (0.500 by bytes), missed | `make test` (hotspot8) |
+| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 7,008 of 7,009 frames delivered in 207,028 cycles, one dropped as be_full, at most 38 of 64 pool segments held, missed | `make test` (uniform90) |
+| the same on the small build | no loss | not run on this version (3,451 of 3,451 with pool segments of two banks) | `make test` (uniform90.small) |
+| hot-spot load, bias 4, hot output rotating every 5,000 cycles, 80,000 cycles per run, loss with the pool against loss without | at most 0.5 | 4.30% against 18.39% of frames, ratio 0.234 (0.225 by bytes) | `make test` (hotspot4) |
+| the same with bias 8 | at most 0.5 | 13.17% against 27.35% of frames, ratio 0.482 (0.461 by bytes) | `make test` (hotspot8) |
+| the same with bias 8, 200,000 cycles per run | at most 0.5 | 13.54% against 26.88% of frames, ratio 0.504 (0.464 by bytes), missed | `make test` build of hotspot8, run with `+cycles=200000` |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) | `make test` (ring_broadcast, ring_broadcast_half) |
 | one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 29 of 30 killed, 1 waived (m31), none survived | `make mutants` |
 | buffer core proofs on the formal build, ring off and a one-bank ring | proved | all 19 tasks pass (nine in each configuration and the lending covers): words 11, value 12, order 12, segment holders 16 (15 with the ring), ring rules 16, bank owner of a write 20 cycles deep, the other bank rules unbounded (pdr), write granted within 17 cycles to depth 24, every cover reached, both lending pairs of finding 41 reached at step 12 | `make formal` |
@@ -135,10 +136,12 @@ the large build unless stated. Targets come from the requirements.
 
 ## Known issues
 
-- The hot-spot ratio at bias 8 is 0.507 against a target of at most 0.5
-  (hotspot8, listed in `dv/tests/known_failures.txt`). It was 0.572 with two
-  detour records per queue and 0.510 with four. The design review (finding
-  29) puts the limit in the total storage.
+- The hot-spot ratio at bias 8 is 0.504 over 200,000 cycles against a
+  target of at most 0.5 (hotspot8, listed in `dv/tests/known_failures.txt`).
+  Over the 80,000 cycles of the current test it is 0.482. With pool segments
+  of two banks it was 0.572 with two detour records per queue and 0.507 with
+  four over 80,000 cycles. The design review (finding 29) puts the limit in
+  the total storage.
 - regs_meet_mc_egress fails on both builds (listed in
   `dv/tests/known_failures.txt`). The frame_in counter places the decision of
   a multicast frame 7 cycles after its last ingress beat, but an `EGRESS_EN`
@@ -147,9 +150,14 @@ the large build unless stated. Targets come from the requirements.
   turns between 3 and 4 cycles, which under the Ring size rules places the
   decision at 6. Either frame_in is counted a cycle late or the decision uses
   the `EGRESS_EN` value of the cycle before; the ports do not tell which.
-- With the ring at N, uniform90 uses lent ring segments (up to 26 of 32
-  segments held). Pool segments are granted whole, so the occupancy at the
-  busiest moment is about half of the storage held. A queue that holds a lent
+- uniform90 drops one frame of 7,009 as be_full with pool segments of one
+  bank. A be_full drop with free segments means that the queue had all four
+  detour records in use and too few fixed free words. Segment ends come twice
+  as often as with two-bank segments, and a queue below its threshold returns
+  to its fixed segment at each of them, so a queue runs through its detour
+  records faster.
+- With the ring at N, uniform90 uses lent ring segments (38 of 64 segments
+  held at most). A queue that holds a lent
   segment and stops draining keeps the ring refusing multicast frames until
   it has read past the segment, as the specification states.
 - `make formal` passes, but takes about 39 minutes on 2 cores against the 20
