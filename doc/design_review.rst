@@ -623,3 +623,87 @@ sees the 32 segments of a ring that is off.
        Buffer core proofs, Lending of the ring segments). The reserve unit
        test decides a broadcast in the cycles around a claimed-segment grant.
        The pipeline model was not extended.
+
+Findings on one-bank pool segments and eight detour records
+-----------------------------------------------------------
+
+The sixth review covered pool segments of one bank (64 segments of 512 words
+in the large build, 32 in the small build) with the capacity
+``SegWords + h * PoolSegWords``, the ring claiming R one-bank segments, and
+eight detour records per best-effort queue.
+
+The rules held in every case worked through. A write in a one-bank segment
+waits for at most 511 older writes and 511 reads of its bank, and a pending
+reference in that bank waits no longer. The egress and the writers share a
+bank only while U is below 512 words, and a queue in a pool segment is then
+below its threshold (C is at least 1,536 words) with more than 512 fixed free
+words, so it returns to its fixed segment at the segment end. The sharing
+therefore lasts at most one segment, about 1,000 cycles behind a line-rate
+reader, and the staging RAM holds the waiting 382-word frame and the 488
+words that arrive meanwhile. A 382-word frame placed at offsets 131 to 511
+crosses into its continuation, and a put-back or a too-long drop resumes in
+the right segment, because the release position stays at the header until
+the frame has been read. A segment released in cycle y and granted in y + 1
+has had its last read issued before the release. With R = N the ring claims
+segments 48 to 63, the same banks 112 to 127 as before, and size changes
+between N and N/2 with a segment lent in 48 to 55 or in 56 to 63 follow the
+Ring size rules. ``POOL_STATUS`` and ``POOL_WATERMARK`` reach 64 in their
+7-bit fields. The largest capacity is still 33,792 words (1,024 + 64 x 512),
+so ``1024 * U`` and ``T * C`` stay within 26 bits, and at h = 64 no grant is
+possible and no drop cause depends on the threshold. The leave points of
+eight records lie at most 33,792 words ahead of the release position, less
+than half the vpos range (17,408 of 2\ :sup:`16` in the small build), so the
+egress compares them correctly.
+
+The hot-spot budget was recomputed with ``ideal_buffer.py`` and eight
+records on traces drawn from the hot-spot workload (eight seeds, not the test
+seeds). The specification's rules with ideal timing give a ratio of 0.443 to
+0.471 at bias 8 (0.491 to 0.524 with four records) and 0.28 to 0.33 at
+bias 4. Ten traces of 90% uniform load lose no frame. The margin at bias 8 is
+about the 0.7 to 1.5 points of extra loss that the RTL showed against the
+ideal replay, so only the hot-spot tests can settle the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 42
+     - A queue in its fixed segment has four detour records in use, 200
+       fixed free words and segment 10 free, and is given a 300-word frame.
+       The specification still limits a queue to four records, so the frame
+       cannot detour, does not fit in the fixed segment and is dropped as
+       be_full, while the changed design detours it to segment 10. A hand
+       calculation from the specification fails on a correct block. The
+       record count of the formal build is not stated, the protocol model
+       document still calls the design's limit four, and the fourth review's
+       record of 34 bits is now 35 (the segment number has six bits), 4,480
+       flops for the 16 queues.
+     - low
+     - Placement states the record limit once for each build (eight in the
+       product builds), and the protocol model and hot-spot documents follow
+       it.
+     - Not yet covered.
+   * - 43
+     - Software that sizes pool segments from ``BUILD`` reads 0x00020710
+       (F = 2) and ID 0x4D544D01 from both versions, so it cannot tell that a
+       segment is now 512 words. With 38 segments held it reports 38,912 pool
+       words, more than the 32,768 in the pool, while the block holds 19,456.
+     - low
+     - ``BUILD`` gains a field for the banks per pool segment (G in bits
+       [31:24]).
+     - Not yet covered.
+   * - 44
+     - The hot-spot measurement takes the pool words held as ``POOL_STATUS``
+       x 1,024 and counts samples with all 32 segments held. With one-bank
+       segments 38 segments held read as 38,912 words, twice the storage, and
+       a sample with 32 of 64 segments held counts as a full pool.
+     - low
+     - The measurement scales ``POOL_STATUS`` by PoolSegWords and compares
+       it with the number of pool segments of the build. The hot-spot
+       document is brought up to date with the new results.
+     - Not yet covered.
