@@ -640,9 +640,9 @@ below its threshold (C is at least 1,536 words) with more than 512 fixed free
 words, so it returns to its fixed segment at the segment end. The sharing
 therefore lasts at most one segment, about 1,000 cycles behind a line-rate
 reader, and the staging RAM holds the waiting 382-word frame and the 488
-words that arrive meanwhile. A 382-word frame placed at any offset from 131 to 511
-crosses into its continuation, and a put-back or a too-long drop resumes in
-the right segment, because the release position stays at the header until
+words that arrive meanwhile. A 382-word frame placed at any offset from 131
+to 511 crosses into its continuation, and a put-back or a too-long drop
+resumes in the right segment, because the release position stays at the header until
 the frame has been read. A segment released in cycle y and granted in y + 1
 has had its last read issued before the release. With R = N the ring claims
 segments 48 to 63, the same banks 112 to 127 as before, and size changes
