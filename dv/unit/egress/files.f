@@ -7,3 +7,4 @@ rtl/mtm_egress_ring.sv
 rtl/mtm_egress_reader.sv
 rtl/mtm_egress.sv
 dv/unit/egress/tb_mtm_egress.sv
+dv/tb/cover/mtm_cover_egress.sv

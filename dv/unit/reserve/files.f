@@ -7,3 +7,5 @@ rtl/mtm_reserve.sv
 rtl/mtm_sram_2p.sv
 rtl/mtm_pool.sv
 dv/unit/reserve/tb_mtm_reserve.sv
+dv/tb/cover/mtm_cover_reserve_be.sv
+dv/tb/cover/mtm_cover_pool.sv
