@@ -9,11 +9,14 @@ PDK_ROOT ?= /opt/pdk
 SRAM_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib
 VERILATOR_LINT := verilator --lint-only -Wall -Irtl rtl/lint/verilator.vlt
 
-.PHONY: all lint test coverage elab model clean
+.PHONY: all lint test coverage elab model regress clean
 
 include syn/synth.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
+include dv/tests/hotspot/hotspot.mk
+include syn/pnr/pnr.mk
+include dv/netlist/netlist.mk
 
 all: lint test elab
 
@@ -53,13 +56,23 @@ elab:
 	SRAM_LIB=$(SRAM_LIB) yosys -q -l $(BUILD_DIR)/elab/large.log -c syn/elab.tcl -- large
 	SRAM_LIB=$(SRAM_LIB) yosys -q -l $(BUILD_DIR)/elab/small.log -c syn/elab.tcl -- small
 
+# regress: the random tests of dv/tests/regress.txt on both builds with SEEDS seeds each, outside CI
+SEEDS ?= 10
+REGRESS_JOBS ?= 2
+regress:
+	python3 dv/run_tests.py --seeds $(SEEDS) --jobs $(REGRESS_JOBS) --timeout 7200 \
+	  --build-dir $(BUILD_DIR)/regress $(if $(SEED_START),--seed-start $(SEED_START))
+
 # model: Murphi protocol models, outside CI
 model:
 	$(MAKE) -C dv/model BUILD_DIR=$(abspath $(BUILD_DIR))/model
 
 # formal: SymbiYosys proofs of the buffer core (rules in dv/formal/formal.mk), outside CI
 # synth: Yosys and OpenSTA on the large build (rules in syn/synth.mk), outside CI
+# pnr: the OpenROAD flow on each unit (rules in syn/pnr/pnr.mk), outside CI
+# netlist-test: the synthesized small build in Icarus and Verilator (dv/netlist/netlist.mk), outside CI
 # mutants: one-line RTL faults against the unit tests (rules in dv/mutants/mutants.mk)
+# hotspot: hot-spot loss over seeds with the ideal-buffer replay (rules in dv/tests/hotspot/hotspot.mk), outside CI
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -51,9 +51,11 @@ Findings on the first plan
      - high
      - A cut-through writer stays outstanding until its header rewrite is in
        the SRAM. Its final status is shown to the egress for one cycle before
-       it retires, and an egress that read an open header of a retired writer
-       reads the header again.
-     - Top-level test ``review`` (case b), egress unit test (re-read case).
+       it retires. The egress registers the frontier and the head writer
+       alike, so an open header always comes back while its writer is the
+       head writer (egress assertion ``a_open_header_head``).
+     - Top-level test ``review`` (case b), egress unit test (re-read case,
+       one header read).
    * - 4
      - The second word of a line-rate ingress comes 2 or 3 cycles after the
        first, so a start rule that waits for a word of lead starts about 4% of
@@ -494,7 +496,14 @@ wire.
      - In every cycle with a valid gate time, F is limited to Tg(y) + R(y + 1)
        + 17 ns, so a slow time input cannot carry F ahead of the line-rate
        count. At the nominal rate the limit is not reached.
-     - Not fixed in this version.
+     - Fixed (Guard band). Under the limit F never exceeds the line-rate term
+       of the judgement, so the guard band keeps no F of its own.
+       ``unit_gate`` checks every ``be_fits`` against the model with the
+       limit. ``unit_gate_slow`` runs 2,000,000 back-to-back 64-byte frames at
+       an advance of 14.0 ns with gating disabled, after which best effort
+       must resume within one frame time of each of four openings. Top-level
+       test ``gate_slow`` has the same shape with 200 frames of 1,522 bytes
+       and three openings.
 
 Findings on ring segments lent to the pool
 ------------------------------------------
@@ -548,9 +557,8 @@ sees the 32 segments of a ring that is off.
        only for the segments already lent. The specification states the
        refusal and its bound.
      - Fixed (Ring banks). Pool unit test (lending stopped by a refused ring
-       frame). Top-level test ``ring_lend`` checks the stop; it passes on the
-       large build, and ``ring_lend.small`` fails on a loose bound of the
-       reference model (known issues).
+       frame). Top-level test ``ring_lend`` checks the stop on the large and
+       small builds.
    * - 39
      - ``EGRESS_EN`` bit 9 is cleared while unicast traffic to port 9
        continues. Its best-effort queue reads nothing, stays above its
@@ -571,7 +579,7 @@ sees the 32 segments of a ring that is off.
        specification states it.
      - Fixed (Ring banks). Reserve unit test (no claimed segment for a queue
        whose egress is disabled). Top-level test ``ring_lend`` checks it on
-       the large build.
+       the large and small builds.
    * - 40
      - The specification read with the plan gives two outcomes in four
        places. With R = N, the ring empty and segment 31 lent, a

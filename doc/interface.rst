@@ -431,6 +431,13 @@ written, except the unused reserved words of scheduled
 frames. A scheduled frame stays outstanding until its final header is
 written. The egress never reads at or past the frontier.
 
+Each egress takes the frontiers of its two queues, the ring frontier and the
+state of its scheduled queue's head writer into registers, and decides its reads
+from the values of the cycle before. A word written in cycle w can therefore be
+read from cycle w + 2 on, and a ring frame is judged complete by the ring
+frontier of the cycle before. The start check of Scheduled frames is the
+exception, as it uses the frontier of the decision cycle.
+
 Reservation order
 ^^^^^^^^^^^^^^^^^
 
@@ -587,7 +594,8 @@ the first of these rules that applies:
 #. No descriptor is free, or the frame has no room in the ring: the frame is
    dropped and counted (ring_drop).
 #. Otherwise each destination d of the frame is accepted when, in cycle y,
-   bit d of ``EGRESS_EN`` is set, the occupancy U of best-effort queue d is
+   bit d of ``EGRESS_EN`` is set (the value in force in cycle y, see Multicast
+   decision and EGRESS_EN), the occupancy U of best-effort queue d is
    below the reference limit of 1024 words (8 in the formal build), and the
    queue has room for its reference by the rule below. A destination that is
    not accepted is dropped from the frame and counted at that destination
@@ -621,6 +629,33 @@ writes the ring frame, header first, as it would write a unicast frame. Each
 best-effort queue holds at most one pending reference. A pending reference is
 an outstanding write of its queue at its position, so the queue's write
 frontier never passes it and the queue is not idle while it waits.
+
+Order of multicast acknowledgements
+"""""""""""""""""""""""""""""""""""
+
+The pipeline acknowledges at most one request a cycle, unicast or multicast.
+In cycle a it acknowledges the eligible request of the first port in ascending
+order from port n, wrapping from N - 1 to 0, where n is the port after the one
+acknowledged last (port 0 after reset). A request is eligible when it is
+valid, no ``RING_CFG`` write holds the pipeline (see Ring size), and, for a
+multicast request, none of its destinations is blocked by the rule above. Multicast requests that wait in
+one cycle are therefore acknowledged one a cycle in this order. A request
+whose destinations meet those of a request acknowledged in cycle a is not
+eligible in cycles a + 1 and a + 2, nor afterwards while a reference of that
+decision is pending, and the round robin moves past it in the meantime.
+
+Multicast decision and EGRESS_EN
+""""""""""""""""""""""""""""""""
+
+A multicast decision in cycle y uses the ``EGRESS_EN`` value in force in cycle
+y. A write whose access phase is in cycle y does not change the decision, and
+is in force for decisions from cycle y + 1. A destination whose bit the write
+clears is therefore still accepted in cycle y when it passes the other rules,
+and its reference and the frame's descriptor bit stay until its egress is
+enabled again and starts or drops the frame. A write that sets a bit in cycle y does not
+let the decision of cycle y accept that destination, and the destination is
+dropped and counted (mc_drop). The lending of claimed segments to a unicast
+decision follows the same rule.
 
 The ring frontier is the ring vpos of the header of the oldest ring frame that
 is not yet completely written, or the ring reservation position when every
@@ -752,24 +787,55 @@ its best-effort queue passes the reference in the cycle of the clear. A ring
 frame is put back for a scheduled frame only before it starts, so it is read
 again from its header and a put-back never follows the clear.
 
+Read-ahead of a stalled MAC
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each egress holds the data words it has read in a buffer of 16 words, in front
+of the beat it presents at its port. A data word counts in the buffer from the
+cycle its read is issued. The egress issues a data read, for a frame of either
+class and for a ring frame alike, only while the buffer holds fewer than 16
+words. While the MAC holds ``m_axis_tready_i`` low, the egress therefore reads
+at most 17 data words beyond the last beat the MAC has taken: the presented
+beat and 16 buffered words, counted over the frame being read and the frame
+before it. Header words and reference words are not counted. It may reach this
+bound while the MAC stalls.
+
+The descriptor bit and the release position do not wait for the MAC. A ring
+frame of at most 17 data words (68 bytes or less) can therefore be read
+completely, its descriptor bit cleared and its reference passed by the release
+position while the MAC still holds its first beat. In the same way the release
+position of a best-effort queue passes a unicast frame whose last read has been
+issued and whose first beat has been presented, and a pool segment that held
+only such frames can be released while the MAC stalls.
+
 Scheduled frames
 ^^^^^^^^^^^^^^^^
 
 Let R be the cycle in which a scheduled frame is reserved. R is c0 + 1, where
 c0 is the cycle its first ingress beat is accepted, unless the frame waited
-behind its port's previous scheduled frame (see Write path). A scheduled frame
-starts cut-through at a fixed time after R. Its first beat is presented in
-cycle
+behind its port's previous scheduled frame (see Write path). Let E be the cycle
+in which the MAC takes the last beat of the frame before it on the port (if
+any), of either class. A scheduled frame starts cut-through at a fixed time
+after the later of R and E. Its first beat is presented in cycle
 
-    max(R + 10, g + 8)
+    max(R + 10, E + 8, g + 8)
 
 where g is the first cycle of the scheduled gate's current open window (the
 first cycle of a run of cycles whose gate time lies in an open scheduled
-window), provided that in the cycle before, the egress is idle, no earlier
-frame of its queues is pending, ``EGRESS_EN`` is set and the start check
-passes. For a frame reserved while its gate is open and its egress idle, the
-first beat therefore comes exactly 11 cycles after its first ingress beat,
-whatever the arrival phase.
+window), provided that no earlier frame of its queues is pending,
+``EGRESS_EN`` is set and the start check passes. In other words, the first
+beat comes in the first cycle s at or after max(R + 10, E + 8) for which the
+scheduled gate is open in all of cycles s - 8 to s - 1. When the gate closes
+after R or E but before s, the frame waits for the next open window and starts
+in its eighth cycle (g + 8 with the new g) or later by the same rule. For a
+frame reserved while its gate is open and after the frame before it has ended
+(E at most R + 2), the first beat therefore comes exactly 11 cycles after its
+first ingress beat, whatever the arrival phase.
+
+The 8 cycles after E cover a header and first word read from nothing, which
+the egress needs when it puts back a best-effort frame that it had read ahead
+of the scheduled frame. A frame that waited behind a busy egress therefore
+starts at the same cycle whatever the egress had read ahead.
 
 The start check protects the egress from overtaking a slow writer. It passes
 when the frame is complete or when at decision age a (cycles since R + 1) the
@@ -899,12 +965,20 @@ after reset and changes only in cycles y with a valid gate time:
 * in a cycle whose gate time comes from a step and whose previous cycle had a
   valid gate time, F becomes Tg(y) + max(0, F - Tg(y - 1)), plus W(L) when
   ``tx_start_i`` is valid,
-* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L).
+* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L),
+* in every such cycle F is then limited to Tg(y) + R(y + 1) + 17 ns.
 
 R(y) is the wire time left at the start of cycle y, a multiple of 1/8 ns. R is
 0 after reset, and in every cycle y, R(y + 1) = max(0, R(y) + W(L) - 15.625 ns),
 with W(L) counted when ``tx_start_i`` is valid. R does not depend on the time
 input, so a step leaves it unchanged.
+
+The limit on F matters only while the time input runs slow. Every start adds
+W(L) to F, and over a long run of back-to-back frames the gate time advances
+by less than W(L) per frame, so without the limit F would run ahead of the
+wire by a fraction of the whole run. At the nominal rate the limit is not
+reached. Under the limit F never exceeds the third term of the judgement
+below, so it never decides a query.
 
 The egress starts a cut-through frame with L set to its reserved length in
 bytes, 4 x (rsv_words - 1), because its final length is not known yet. When
@@ -1002,8 +1076,7 @@ The terms of the judgement give that bound:
   for any length), the fraction of the time input (1 ns), the cycle in which
   the MAC may take the first beat after the wire has become free (15.63 ns),
   rounding and 11 ns to spare,
-* F keeps the nominal count in gate time, so no frame is admitted that the
-  nominal count alone would refuse.
+* F, held to the line-rate count, adds nothing to the bound.
 
 Beyond the range the same rule applies. With the time input running fast by a
 fraction e, a frame can then end after X by up to
@@ -1422,8 +1495,10 @@ threshold.
 Ring size
 ^^^^^^^^^
 
-A ``RING_CFG`` write with SIZE = 3 returns PSLVERR without wait states. Any
-other ``RING_CFG`` write waits for the reservation pipeline. Let x be the
+A ``RING_CFG`` write with SIZE = 3 or with any ``pstrb_i`` bit clear returns
+PSLVERR without wait states, does not wait for the reservation pipeline and
+does not hold it. Any other ``RING_CFG`` write waits for the reservation
+pipeline. Let x be the
 cycle of its setup phase. The write is decided in cycle y, the first cycle
 from x + 1 on in which the best-effort pipeline holds no request (see Release
 of pool segments). The pipeline acknowledges no request in cycles x + 1 to y,
@@ -1589,6 +1664,14 @@ Same-cycle outcomes
    * - ``EGRESS_EN`` write and a frame start decided in the cycle of its
        access phase
      - the start uses the value before the write
+   * - ``EGRESS_EN`` write and a multicast decision in the cycle of its
+       access phase
+     - the decision uses the value before the write
+   * - multicast requests of several ports in one cycle
+     - acknowledged one a cycle in round-robin port order, a request with a
+       blocked destination passed over
+   * - ``RING_CFG`` write with a partial ``pstrb_i``
+     - PSLVERR without wait states, the pipeline not held
    * - best-effort and scheduled acceptance on one port
      - both are counted in frame_in
    * - errored scheduled frame that also underruns

@@ -28,8 +28,8 @@ Unit testbenches
    * - ``unit_egress``
      - exact cut-through start for 2- and 3-cycle second words, refusal of a
        slow writer, put-back under a closed gate, start at a window's
-       opening, underrun at the port, errored marking and skip, header
-       re-read
+       opening, underrun at the port, errored marking and skip, an open
+       header read once while its writer ends
    * - ``unit_gate``
      - gate states every cycle against the time input 64 cycles earlier over
        about 535 steps and 11 handovers, guard band answers, commit refusals,
@@ -110,6 +110,15 @@ Top-level tests
        completes, the start in W + 1 reached, and with a fixed start delay
        the turn between held and started at exactly the decision cycle,
        large and small builds
+   * - ``regs_meet_mc_egress``
+     - an EGRESS_EN write swept across the decision of a multicast frame to
+       two ports, once clearing and once setting the bit of one destination.
+       The decision cycle y is placed from the first frame_in read that
+       includes the frame, in three phases of back-to-back reads. A write
+       with its access phase up to y - 1 decides the destination (dropped and
+       counted in mc_drop after a clear, accepted after a set), a later one
+       does not, and an accepted destination disabled after y is sent once it
+       is enabled again, large and small builds
    * - ``regs_clear_runt``
      - a runt clear swept across the tlast t of a best-effort runt with the
        counter above 0: 1 with the access phase up to t + 1, 0 from t + 2
@@ -194,9 +203,12 @@ Top-level tests
        tests take at most four segments and run with the ring off only.
    * - ``hotspot4``, ``hotspot8``
      - the hot-spot workload of Switch Architecture with Banked Multi-port
-       Memory, section 4.2, with bias 4 and 8, the same traffic with the pool
-       disabled and enabled: loss with the pool at most half the loss without.
-       Both passes run with the ring at its reset size R = N.
+       Memory, section 4.2, with bias 4 and 8, 200,000 cycles at 100% input
+       load per pass, the same traffic with the pool disabled and enabled:
+       loss with the pool at most half the loss without, in frames. Both
+       passes run with the ring at its reset size R = N. The drop counters
+       and POOL_STATUS are read throughout, which places each lost frame
+       under its cause (see Hot-spot loss)
    * - ``ring_order``
      - unicast and multicast frames from several sources to shared
        destinations, every frame in reservation order at each egress
@@ -251,6 +263,18 @@ Top-level tests
        (ring_drop) and stops the lending, so the spare queue is refused a
        claimed segment again, and a multicast frame is stored again once the
        holder has drained
+   * - ``ring_readahead``
+     - a multicast frame of 18 data words to two ports whose MACs hold its
+       first beat keeps RING_STATUS.EMPTY at 0, because an egress reads at
+       most 17 data words beyond the last beat its MAC has taken, and a frame
+       of 17 data words is reported, large and small builds
+   * - ``ring_ack_order``
+     - two rounds of four multicast frames to one pair of ports. The first
+       frame of a round ends two cycles ahead of the others and is
+       acknowledged alone, the others wait behind its pending references and
+       must be acknowledged in round-robin order from the port after it, so
+       both destinations send the frames of ports 3, 0, 1, 2 and then of
+       ports 1, 2, 4, 0, large and small builds
    * - ``ring_review5``
      - design review case 5: two broadcast sources and long unicast frames to
        one destination, no staging_full and every port reserving in each
@@ -274,17 +298,25 @@ its behaviour.
    * - INGRESS_EN
      - ``regs_meet_enable``, ``counters_ring``
    * - EGRESS_EN
-     - ``regs_meet_egress``, ``regs_traffic``, ``counters_ring``,
+     - ``regs_meet_egress``, ``regs_meet_mc_egress``, ``regs_traffic``, ``counters_ring``,
        ``reset_regs``
    * - POOL_CFG
      - ``pool_regs``, ``counters_pool``, ``pool_threshold``
    * - POOL_STATUS, POOL_WATERMARK
      - ``regs_traffic``, ``counters_pool``, ``reset_regs``, ``counters_ring``
    * - RING_CFG
-     - ``ring_size``, ``regs_ring_meet``, ``reset_ring``
+     - ``ring_size``, ``regs_ring_meet``, ``reset_ring``. The reference model
+       predicts the answer of every RING_CFG write of another size from the
+       Ring size rules where its decision windows place the descriptors and
+       segments in use, and checks the rest at the end of the test against
+       the copies sent. A write with a partial ``pstrb_i`` must be refused
+       without wait states (``registers``).
    * - RING_STATUS
      - ``regs_ring_status``, ``ring_size``, ``counters_ring``, ``reset_ring``.
-       Every RING_STATUS read in every test fails on CHANGE without EMPTY.
+       Every RING_STATUS read in every test fails on CHANGE without EMPTY,
+       on EMPTY or CHANGE at 0 or LENT at 1 where the model knows that no
+       descriptor is in use and no segment held, and, at the end of the test,
+       on EMPTY at 1 in a cycle in which a descriptor was in use.
    * - RING_WATERMARK, DESC_WATERMARK
      - ``counters_ring``, ``regs_ring_marks``, ``ring_desc``, ``reset_ring``
    * - STREAM
@@ -348,14 +380,22 @@ Pool decisions
 --------------
 
 The reference model applies the placement rules to every best-effort queue.
+It takes the number of pool segments and their banks from the package
+constants of the build, so the same rules serve segments of F banks and
+segments of one bank.
 The cycle of a reservation is not seen at the ports, so each frame gets a
 decision window. It opens in the cycle after the last ingress beat and closes
 4N + 32 cycles after the port's earlier frames could have been copied out at
 half a word a cycle. The release position lies between the end of the last frame
-whose last beat was taken 8 cycles earlier and the end of the frame after
-the one on the port. A disabled egress is taken to read nothing past the
-header of its head frame. The model tries every release position, pool
-setting and free-segment count that the window allows. A frame is placed for
+whose last beat was taken 8 cycles earlier and the header of the first frame
+not yet presented. The frame that its egress presents counts as passed only
+when its data words are at most 17 more than the beats its MAC has taken,
+the read-ahead bound of a stalled MAC. A lent segment counts as free for a
+queue whose ``EGRESS_EN`` bit is set in every cycle of the window, as not free
+where the bit is clear in every cycle, and as either otherwise. A queue whose frames are not all
+decided for certain holds at most the segments it held before and one for
+each later frame that may have taken one. The model tries every release
+position, pool setting and free-segment count that the window allows. A frame is placed for
 certain, dropped for certain with its cause, or free, and a free decision
 leaves its queue unknown until the queue has drained. Frames of two ports
 whose windows meet make their queue unknown as well.
@@ -367,6 +407,40 @@ frame's counter is one its decision allows. The directed pool tests space
 their frames so that each decision is exact and compare it with a hand
 calculation. Under the random loads of ``uniform90`` and the hot-spot tests
 the write contention breaks the windows, so only the counts are checked there.
+
+The hot-spot tests set the model loose (``strict`` cleared), so every frame
+may be placed or dropped under either cause. This leaves unchecked under
+contention: which segment takes a frame (fixed, detour, continuation or
+return), the threshold comparison, the detour record limit, the lowest free
+segment, the cause of each drop with the pool enabled, and every decision
+that turns on the exact release position or the free-segment count. Only the
+per-port sums of staging_full, pool_full and be_full against the missing
+frames remain from the exact rules, and POOL_STATUS is checked against the
+model's loose bounds.
+
+Some outcomes do not depend on the order of decisions, and the model checks
+them in every loose run without multicast traffic (``check_room``):
+
+* A queue holding U words has at least 1024 - U fixed free words, because
+  every fixed word not released lies between its release and reservation
+  positions. A frame of W words with U + W <= 1024 is therefore placed in
+  every state of the queue, in its fixed segment, a pool segment or across
+  both. A lost frame for which this holds with U at its upper bound must be
+  counted as staging_full.
+* With the pool disabled the queue never leaves its fixed segment, so a frame
+  is placed exactly when U + W <= 1024. A frame that is sent must fit with U
+  at its lower bound, and a drop can only count as staging_full or be_full.
+
+The bounds use only what the ports show. A frame is decided after its last
+ingress beat and before its first egress beat. Its port's frames are decided
+in arrival order, so the decision of a port's k-th frame is bounded by the
+first counter sample in which frame_in, be_full, pool_full and staging_full
+together, less the later lost frames of the port that staging may have
+dropped, reach k. The egress reads frames in reservation order, so the frames
+sent ahead of a frame at its egress were reserved before it. A frame is
+surely held while its egress has not presented the frame ahead of it, and
+may be held until 8 cycles after its last beat has left. The bound on the
+read-ahead is the same as the model's.
 
 Ring decisions
 --------------

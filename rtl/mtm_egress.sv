@@ -50,6 +50,9 @@ module mtm_egress
   localparam int unsigned ReopenLatency = 8;
   localparam int unsigned OpenAgeW = $clog2(ReopenLatency);
   localparam logic [OpenAgeW-1:0] OpenDecide = OpenAgeW'(ReopenLatency - 1);
+  localparam int unsigned FreeLatency = 8;
+  localparam int unsigned FreeAgeW = $clog2(FreeLatency);
+  localparam logic [FreeAgeW-1:0] FreeDecide = FreeAgeW'(FreeLatency - 2);
   localparam age_t DecideAge = age_t'(CtStartAge - 1);
 
   // output side state
@@ -58,6 +61,7 @@ module mtm_egress
   logic tx_start_q;
   logic asked_q;
   logic [OpenAgeW-1:0] open_age_q, open_age_d;
+  logic [FreeAgeW-1:0] free_age_q, free_age_d;
 
   // egress fifo
   logic fifo_flush;
@@ -98,6 +102,30 @@ module mtm_egress
   logic put_back;
   logic flush;
 
+  // The reader takes the frontiers and the head writer a cycle late, which keeps the reserve's
+  // search for the oldest write off its read paths. A late frontier only holds reads back. The
+  // head writer's age is advanced to the cycle it is used in. The start check below uses the
+  // frontier of its own cycle.
+  vpos_t be_frontier_q;
+  vpos_t sched_frontier_q;
+  ring_vpos_t ring_frontier_q;
+  head_status_t head_status_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      be_frontier_q <= '0;
+      sched_frontier_q <= '0;
+      ring_frontier_q <= '0;
+      head_status_q <= '0;
+    end else begin
+      be_frontier_q <= be_frontier_i;
+      sched_frontier_q <= sched_frontier_i;
+      ring_frontier_q <= ring_frontier_i;
+      head_status_q <= head_status_i;
+      head_status_q.age <= age_inc(head_status_i.age);
+    end
+  end
+
   assign head_valid = (desc_count != '0);
   assign head_alone = (desc_count == 2'd1) && !head.started && !head.skip;
   assign sched_waiting = gate_status_i.sched_open && sched_queued;
@@ -118,17 +146,17 @@ module mtm_egress
   ) u_reader (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .be_frontier_i   (be_frontier_i),
-      .sched_frontier_i(sched_frontier_i),
+      .be_frontier_i   (be_frontier_q),
+      .sched_frontier_i(sched_frontier_q),
       .be_rsv_ptr_i    (be_rsv_ptr_i),
       .sched_rsv_ptr_i (sched_rsv_ptr_i),
-      .head_status_i   (head_status_i),
+      .head_status_i   (head_status_q),
       .be_detour_i     (be_detour_i),
       .link_i          (link_i),
       .be_idle_return_i(be_idle_return_i),
       .be_idle_o       (be_idle_o),
       .ring_size_i     (ring_size_i),
-      .ring_frontier_i (ring_frontier_i),
+      .ring_frontier_i (ring_frontier_q),
       .desc_clear_o    (desc_clear_o),
       .be_read_evt_o   (be_read_evt_o),
       .sched_open_i    (gate_status_i.sched_open),
@@ -201,6 +229,11 @@ module mtm_egress
   assign open_age_d = !gate_status_i.sched_open ? '0 :
       (open_age_q == OpenDecide) ? open_age_q : open_age_q + 1'b1;
 
+  // A scheduled frame that waited behind a busy egress is presented FreeLatency cycles after the
+  // last beat of the frame before it is taken. This covers the header and first word read after
+  // a best-effort frame read ahead is put back, so the start does not depend on what was read.
+  assign free_age_d = m_tvalid_o ? '0 : (free_age_q == FreeDecide) ? free_age_q : free_age_q + 1'b1;
+
   // A line-rate writer with the late second word has 1 + floor(125 * (age - 2) / 256) data words
   // behind the frontier, and the check allows it PaceLag cycles of write retries.
   always_comb begin
@@ -227,7 +260,7 @@ module mtm_egress
   assign pace_ok = (written_words >= pace_words);
   assign start_window = head_valid && (head.cls == ClassScheduled) && !head.started &&
       !head.skip && out_free && enable_i && gate_status_i.sched_open &&
-      (head.age >= DecideAge) && (open_age == OpenDecide);
+      (head.age >= DecideAge) && (open_age == OpenDecide) && (free_age_q == FreeDecide);
   assign pace_first = start_window && !head.known && !head.passed && !head.refused;
 
   always_comb begin
@@ -309,12 +342,14 @@ module mtm_egress
       tx_start_q <= 1'b0;
       asked_q <= 1'b0;
       open_age_q <= '0;
+      free_age_q <= FreeDecide;
     end else begin
       query_q <= query_d;
       out_beat_q <= out_beat_d;
       tx_start_q <= tx_start_o.valid;
       asked_q <= query_q.valid && !flush;
       open_age_q <= open_age_d;
+      free_age_q <= free_age_d;
     end
   end
 

@@ -6,6 +6,7 @@ module tb_mtm_egress;
   localparam int AgeLimit = (1 << AgeW) - 1;
   localparam int MaxCycles = 600000;
   localparam int ReopenLatency = 8;
+  localparam int FreeLatency = 8;
   localparam int RandomFrames = 120;
 
   logic clk_i = 1'b0;
@@ -1003,7 +1004,7 @@ module tb_mtm_egress;
                  f.start_at);
         end
         StartAfterPrevious:
-        if (frame_first_valid != last_handshake + 1) begin
+        if (frame_first_valid != last_handshake + FreeLatency) begin
           $fatal(1, "frame %0d: first tvalid in cycle %0d, previous ended %0d", f.id,
                  frame_first_valid, last_handshake);
         end
@@ -1154,7 +1155,8 @@ module tb_mtm_egress;
       $fatal(1, "underrun counted %0d times", count_underrun - start_count);
   endtask
 
-  // the second writer ends while its open header is in flight, so the header is read twice
+  // The second writer ends just after the first. The egress sees the frontier and the head writer
+  // equally late, so the open header comes back while its frame is the head writer and is read once.
   task automatic test_reread();
     frame_c first;
     frame_c second;
@@ -1171,11 +1173,12 @@ module tb_mtm_egress;
     expect_frame(first, StartExact, c0 + int'(CtLatency));
     expect_frame(second, StartAny, 0);
     drain();
-    if (watch_reads != 2) $fatal(1, "second header read %0d times, want 2", watch_reads);
+    if (watch_reads != 1) $fatal(1, "second header read %0d times, want 1", watch_reads);
     watch_bank = -1;
   endtask
 
-  // a scheduled frame due while a long best-effort frame is on the wire follows it directly
+  // a scheduled frame due while a long best-effort frame is on the wire follows its last beat by
+  // FreeLatency cycles
   task automatic test_busy();
     frame_c be;
     frame_c f;

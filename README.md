@@ -67,14 +67,16 @@ against a stepped time base.
 The test command, which CI runs, is
 
     make lint test elab mutants
+    make -j3 formal
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the large, small and formal builds, waivers in `rtl/lint/verilator.vlt` |
 | `make test` | every unit testbench, every top-level test and the header check (`dv/run_tests.py`), with assertions on and random initial state |
 | `make elab` | Yosys reads both product builds and checks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | the 30 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit testbench (`doc/mutants.rst`) |
-| `make formal` | the SymbiYosys proofs of the buffer core (`doc/formal.rst`, outside CI) |
+| `make mutants` | the 50 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit testbench (`doc/mutants.rst`) |
+| `make formal` | the SymbiYosys proofs of the buffer core, each task's result and CPU seconds in `build/formal/` (`doc/formal.rst`) |
+| `make regress SEEDS=n` | the random tests of `dv/tests/regress.txt` on both builds with n seeds each, on `REGRESS_JOBS` cores (outside CI) |
 | `make checker-faults` | planted faults that the bound checker must catch in top-level tests (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | Yosys and OpenSTA on the large build at the slow corner (outside CI) |
@@ -94,6 +96,11 @@ The runner, `python3 dv/run_tests.py`, takes these options:
 | `--build-dir DIR` | build and log folder, `MTM_BUILD_DIR` or else `build/test` |
 | `--timeout SECONDS` | wall time after which a run fails, 1800 by default |
 | `--mutants DIR` | also runs the mutants of `dv/mutants/table.tsv` on the unit builds |
+| `--seeds N` | runs only the tests of `dv/tests/regress.txt`, each on both builds with seeds 1001 to 1000 + N, named `test@seed` |
+| `--seed-start SEED` | the first seed of `--seeds` |
+
+A failing seeded run prints the runner command that repeats it alone and the
+simulator command line of its build.
 
 The specification is `doc/interface.rst` and the design review is
 `doc/design_review.rst`. The protocol models, proofs, mutants, synthesis and
@@ -121,7 +128,7 @@ the large build unless stated. Targets come from the requirements.
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) | `make test` (ring_broadcast, ring_broadcast_half) |
 | one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 29 of 30 killed, 1 waived (m31), none survived | `make mutants` |
 | buffer core proofs on the formal build, ring off and a one-bank ring | proved | all 19 tasks pass (nine in each configuration and the lending covers): words 11, value 12, order 12, segment holders 16 (15 with the ring), ring rules 16, bank owner of a write 20 cycles deep, the other bank rules unbounded (pdr), write granted within 17 cycles to depth 24, every cover reached, both lending pairs of finding 41 reached at step 12 | `make formal` |
-| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows, each fired by its own property | `make checker-faults` |
+| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the earlier table, each fired by its own property; the 15 new rows not run to the end | `make checker-faults` |
 | setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative slack | worst slack +0.955 ns (reserve frontier into the egress reader), no negative slack; 1,066,000 cells and 225 macros, 35.44 mm2 of which 20.33 mm2 macros | `make synth` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error | `make model` |
 | `.ci/run` on a fresh clone with an empty HOME | about 10 minutes | passed in 22 min 58 s (test runner 1,377 s of wall time, 8,503 CPU seconds with the mutants), with another CI run on the same machine for its first ten minutes | `.ci/run` |
@@ -132,16 +139,14 @@ the large build unless stated. Targets come from the requirements.
   (hotspot8, listed in `dv/tests/known_failures.txt`). It was 0.572 with two
   detour records per queue and 0.510 with four. The design review (finding
   29) puts the limit in the total storage.
-- ring_lend.small fails. For the holder's crossing frame with the ring empty
-  the reference model allows a continuation, a return and pool_full alike,
-  while the hand calculation says continuation, and which bound of the model
-  is loose on the small build has not been found. The large build passes.
-  An earlier version of the test expected pool_full where the Placement rule
-  returns a frame to its fixed segment when it fits there, which depends on
-  how far the egress has read ahead of its stalled MAC; the test now uses a
-  queue whose fixed segment cannot take the frame.
-- The properties of the ring checker (`dv/formal/mtm_ring_checker.sv`) have
-  faced planted faults only through their formal twins, not in simulation.
+- regs_meet_mc_egress fails on both builds (listed in
+  `dv/tests/known_failures.txt`). The frame_in counter places the decision of
+  a multicast frame 7 cycles after its last ingress beat, but an `EGRESS_EN`
+  write with its access phase 6 cycles after the last beat does not change
+  the decision, and one at 5 does. The `RING_CFG` sweep of regs_ring_meet
+  turns between 3 and 4 cycles, which under the Ring size rules places the
+  decision at 6. Either frame_in is counted a cycle late or the decision uses
+  the `EGRESS_EN` value of the cycle before; the ports do not tell which.
 - With the ring at N, uniform90 uses lent ring segments (up to 26 of 32
   segments held). Pool segments are granted whole, so the occupancy at the
   busiest moment is about half of the storage held. A queue that holds a lent
@@ -156,27 +161,31 @@ the large build unless stated. Targets come from the requirements.
   The read rotation is proved on the harness reader, as mtm_egress_ring is
   not in the formal build, and the harness reader takes a ring frame's
   length from its own table and never puts a frame back.
-- `make checker-faults` passes with 26 rows, but the row for a lent segment
-  was withdrawn, so the lending case of WriteOwnSegment and ReadOwnSegment
-  has not been seen to fire. The core checker takes the highest accepted
-  destination as a multicast frame's writer, so a ring write into a segment
-  lent to that queue would pass WriteOwnSegment. The ring checker's lending
-  conditions have faced no planted fault. The checker-fault run predates the
+- The checker-fault table holds 41 rows. The 15 new ones (the lending case
+  of WriteOwnSegment and ReadOwnSegment and a row for every assertion of the
+  ring checker) have not been run to the end, so none is shown to fire, and
+  six of them corrupt a checker input in the binding rather than a line of
+  the RTL. The core checker now tells a ring frame's writes by the ring
+  reservation position, and that change has been simulated only in the
+  top-level tests of the large and small builds listed for this version, not
+  in a checker-fault run. The last complete run (26 rows) predates the
   AND-OR frontier of the reserve, which keeps the behaviour.
 - Descriptor exhaustion cannot occur in the product builds, because a full
   ring of minimum frames needs at most 481 of the 512 descriptors at R = N
   (240 of 256 in the small build), so the descriptor-full branch is reached only in the pool
   and reserve unit tests.
-- Outside ring_size and regs_ring_meet, the register check accepts whatever
-  the block answers to a `RING_CFG` write of a new size.
-- The specification does not state how far an egress may read a ring frame
-  ahead of a stalled MAC, the order in which multicast requests of one cycle
-  are acknowledged, whether a `RING_CFG` write with a partial `pstrb` waits
-  for the pipeline, or the outcome of an `EGRESS_EN` write in the cycle of a
-  multicast decision. It does not state in which cycle a scheduled frame
-  waiting behind a busy egress starts once the egress is free; the gate
-  checker allows 16 cycles, and the next opening when the gate closes
-  within them.
+- The reference model predicts the answer to a `RING_CFG` write of another
+  size only where its decision windows show that no descriptor is in use and
+  no segment held, or that a descriptor was in use. Writes that meet a
+  multicast frame inside its window, and growth of the ring while queues hold
+  segments, are left open (68 of 112 answers in regs_ring_meet.small).
+- The specification does not state in which cycle a scheduled frame waiting
+  behind a busy egress starts once the egress is free; the gate checker
+  allows 16 cycles, and the next opening when the gate closes within them.
+- The read-ahead bound of a stalled MAC is checked one way only: a ring frame
+  of 18 data words must keep its descriptor while its MACs hold the first
+  beat (ring_readahead). The block frees one of 17 data words in that case,
+  which the rule allows but does not require.
 - The guard band's F count (gate time) grows ahead of the wire when the time
   input runs slow for a long stretch of back-to-back frames, about 12 ms after
   60 s at -200 ppm, which then holds best effort back for as long when a list
