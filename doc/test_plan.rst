@@ -473,3 +473,143 @@ the requests in consecutive cycles needs a new segment. C6 sweeps a 17-word
 request with 10 fixed words free and no segment free across the release of a
 382-word frame. C7 sweeps a request across the idle-queue return, with a
 second queue taking a new segment two cycles later.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench with line, branch and cover-point
+counting (Verilator ``--coverage-line --coverage-user``), runs the whole test
+list and merges the counts of every run with ``dv/coverage/report.py``. With
+``make test coverage`` the test builds themselves count, so every testbench is
+built once. The report lists lines and branch arms of ``rtl/`` per file and per
+unit, the lines and arms not reached, and the count of every cover point below.
+The requirement is 90% of the lines and 90% of the branch arms, and every cover
+point reached. The report fails below either figure, on a cover point that is
+not reached or not found, and on an exclusion that matches nothing.
+
+A point is counted over every instance and every build, so a line of
+``mtm_pool`` reached in ``unit_pool`` or in any top-level test counts once. A
+line is covered only when every block that spans it was entered. The RAM
+wrappers form their own unit (sram), and the package functions form the unit
+pkg.
+
+Exclusions
+^^^^^^^^^^
+
+``dv/coverage/exclusions.txt`` lists the lines and branches left out of the
+figures, one rule a line with its reason. Only code that no input of the block
+can reach is excluded: assertion actions, the saturation of the 32-bit
+counters, defaults of complete case statements and similar. A rule that
+matches no point fails the report, so a rule goes when its code goes.
+
+Cover points
+^^^^^^^^^^^^
+
+The cover points are cover properties in ``dv/tb/cover``, bound into the units
+by ``bind`` statements, so the product RTL carries none of them. The files of a
+unit are also in the file list of its unit testbench. A point is named by its
+label.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Reached when
+   * - ``pool_place_fixed``
+     - a best-effort frame is placed in its queue's fixed segment
+   * - ``pool_place_detour``
+     - a frame leaves the fixed segment for a new pool segment
+   * - ``pool_place_segment``
+     - a frame is placed inside the pool segment the queue is writing
+   * - ``pool_place_continue``
+     - a frame crosses a segment end into a new pool segment
+   * - ``pool_place_return``
+     - a frame crosses a segment end back into the fixed segment
+   * - ``pool_drop_pool_full``
+     - a frame that would take a pool segment is dropped for want of one
+   * - ``pool_drop_be_full``
+     - a frame is dropped for want of fixed words
+   * - ``pool_idle_return``
+     - an idle queue gives its pool segment back
+   * - ``pool_records_all_used``
+     - a queue holds every one of its detour records
+   * - ``pool_records_full_stay_fixed``
+     - a frame above the threshold or longer than the fixed free words
+       finds every detour record of its queue in use
+   * - ``release_beside_next_write``
+     - a pool segment is released in the cycle a port writes the bank after
+       the segment's last bank
+   * - ``ring_off_multicast``
+     - a multicast frame is decided with the ring off
+   * - ``ring_half_frames``, ``ring_full_frames``
+     - the ring holds a frame at R = N/2 and at R = N
+   * - ``ring_half_refused``, ``ring_full_refused``
+     - a multicast frame finds no room at R = N/2 and at R = N
+   * - ``ring_size_to_off``, ``ring_size_to_half``, ``ring_size_to_full``
+     - a size change to 0, N/2 and N is taken
+   * - ``ring_size_refused``
+     - a size change is refused
+   * - ``ring_lend_grant``
+     - a segment claimed by the empty ring is granted to a queue
+   * - ``ring_lend_stop``
+     - a multicast frame is refused while a segment is lent, which stops the
+       lending
+   * - ``ring_lend_resume``
+     - the ring takes a frame while the lending is stopped
+   * - ``desc_free_behind_newer``
+     - the oldest descriptor is freed while newer ones are in use
+   * - ``desc_clear_ahead_of_oldest``
+     - an egress finishes a ring frame newer than the oldest one, whose
+       descriptor is freed later and in order
+   * - ``desc_table_full``
+     - every descriptor is in use
+   * - ``gate_event_entry``
+     - the next entry of a list comes into force
+   * - ``gate_event_wrap``
+     - entry 0 of the next list cycle comes into force after the last entry
+   * - ``gate_event_handover``
+     - a waiting list comes into force at its handover time
+   * - ``gate_step_forward``, ``gate_step_backward``
+     - the time input steps forward or backward with a list in force
+   * - ``gate_step_forward_cycle``, ``gate_step_backward_cycle``
+     - a step reaches the gate in a later or an earlier cycle of the list
+   * - ``gate_step_forward_window_entry``,
+       ``gate_step_backward_window_entry``
+     - a step forward or backward while the next entry of the list lies
+       between the executor's time and the time input
+   * - ``gate_step_forward_window_wrap``,
+       ``gate_step_backward_window_wrap``
+     - the same with entry 0 of the next cycle pending
+   * - ``gate_step_forward_window_handover``,
+       ``gate_step_backward_window_handover``
+     - the same with a handover pending
+   * - ``egress_ct_paced_start``
+     - a cut-through frame starts after its writer has kept pace
+   * - ``egress_ct_refused``
+     - a cut-through start is refused because the writer is too slow
+   * - ``egress_underrun``
+     - a started frame misses a beat at the port
+   * - ``egress_ct_skipped``
+     - an errored cut-through frame is skipped before its start
+   * - ``ingress_reset_discard``
+     - a frame cut by reset ends while the port discards it
+   * - ``ingress_beat_after_reset``
+     - a beat is offered in the first cycle out of reset
+   * - ``count_frame_in``, ``count_frame_out``
+     - the frame counters of a port count at the top level
+   * - ``count_staging_full``, ``count_fcs_error``, ``count_runt``,
+       ``count_oversize``, ``count_bad_tkeep``, ``count_bad_dest``,
+       ``count_bad_stream``, ``count_sched_full``, ``count_be_full``,
+       ``count_pool_full``, ``count_ring_drop``, ``count_truncated``,
+       ``count_reset_discard``
+     - each ingress drop and error counter counts at the top level
+   * - ``count_ct_errored``, ``count_ct_skipped``, ``count_underrun``,
+       ``count_too_long``, ``count_mc_drop``
+     - each egress drop and error counter counts at the top level
+   * - ``reset_under_traffic``
+     - reset is asserted after a cycle with beats offered at ingress and
+       egress
+   * - ``reset_pool_held``
+     - reset is asserted while pool segments are held
+   * - ``reset_ring_frames``
+     - reset is asserted while the ring holds frames

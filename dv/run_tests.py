@@ -245,9 +245,12 @@ def compile_model(obj, top, log, cores):
 
 def run(binary, plusargs, pass_pattern, log, timeout):
     cmd = [str(binary), "+verilator+rand+reset+2"] + plusargs
-    # each run writes its counts beside its log, so a mutant's never mix with the tests'
+    # Each run writes its counts beside its log, so a mutant's never mix with the tests'. The
+    # counts of an earlier run are removed first, because the report merges every file it finds.
+    counts = Path(log).with_suffix(".dat")
+    counts.unlink(missing_ok=True)
     if coverage_on:
-        cmd.append(f"+verilator+coverage+file+{Path(log).with_suffix('.dat')}")
+        cmd.append(f"+verilator+coverage+file+{counts}")
     code, expired, cpu = call(cmd, log, timeout=timeout, cwd=ROOT)
     text = Path(log).read_text(errors="replace")
     if expired:

@@ -10,12 +10,15 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 EXCLUSION = re.compile(r"^(rtl/\S+\.svh?):(\d+)(?:-(\d+))? (line|branch|both) (\S.*)$")
-# cover points are the first column of the test plan's cover-point table
-PLAN_POINT = re.compile(r"^   \* - ``([a-z][a-z0-9_.]*)``$")
+# cover points are the first column of the list tables in the test plan's Cover points section
+PLAN_ROW = re.compile(r"^   \* - ")
+PLAN_NAME = re.compile(r"``([A-Za-z][A-Za-z0-9_.]*)``")
+PLAN_COLUMNS = re.compile(r"^(?:``[A-Za-z][A-Za-z0-9_.]*``)(?:, ``[A-Za-z][A-Za-z0-9_.]*``)*$")
+HEADING = re.compile(r"^([=\-^~\"])\1+$")
 UNITS = (("mtm_reserve", "reserve"), ("mtm_pool", "pool"), ("mtm_bankarray", "bankarray"),
-         ("mtm_sram", "bankarray"), ("mtm_ingress", "ingress"), ("mtm_egress", "egress"),
+         ("mtm_sram", "sram"), ("mtm_ingress", "ingress"), ("mtm_egress", "egress"),
          ("mtm_gate", "gate"), ("mtm_regs", "regs"), ("mtm_top", "top"),
-         ("mtm_reset_sync", "top"))
+         ("mtm_reset_sync", "top"), ("mtm_pkg", "pkg"))
 BAR = 90.0
 
 
@@ -25,7 +28,10 @@ def fields(key):
 
 def unit_of(path):
     stem = Path(path).stem
-    return next((unit for prefix, unit in UNITS if stem.startswith(prefix)), None)
+    unit = next((unit for prefix, unit in UNITS if stem.startswith(prefix)), None)
+    if unit is None:
+        raise ValueError(f"{path} belongs to no unit of the report")
+    return unit
 
 
 def spanned(point):
@@ -37,11 +43,14 @@ def spanned(point):
 
 
 def read_counts(files):
-    """Sum the counts of each point over every run and instance. A line counts once for every
-    block that spans it, and a branch is its file, line and arm, so an instance of another
-    build adds to the same point."""
-    code = defaultdict(int)
+    """Sum the counts of each point over every run and instance, so an instance of another
+    build adds to the same point. A point is its file, lines, column and arm. A line is covered
+    only when every block that spans it was entered, and a branch arm is its file, line, column
+    and arm. A cover point is its label, and the files that hold the label are kept."""
+    blocks = defaultdict(int)
+    code = {}
     user = defaultdict(int)
+    sources = defaultdict(set)
     for dat in files:
         for line in dat.read_text(errors="replace").splitlines():
             match = RECORD.match(line)
@@ -55,19 +64,29 @@ def read_counts(files):
                 if not point.get("f", "").startswith("rtl/"):
                     continue
                 if kind == "line":
-                    for number in spanned(point):
-                        code[(point["f"], number, kind, "")] += count
+                    blocks[(point["f"], point.get("S") or point["l"], point.get("n", ""),
+                            point.get("o", ""))] += count
                 else:
-                    code[(point["f"], int(point["l"]), kind, point.get("o", ""))] += count
+                    arm = f"{point.get('o', '')}@{point.get('n', '')}"
+                    key = (point["f"], int(point["l"]), kind, arm)
+                    code[key] = code.get(key, 0) + count
             elif kind == "user":
                 user[point.get("o", "")] += count
+                sources[point.get("o", "")].add(point.get("f", ""))
             elif kind == "covergroup":
                 name = point.get("h", "")
                 # the group's instance path is left out, so a bin is group.point.bin
-                user[".".join(name.split(".")[-3:])] += count
+                bin_name = ".".join(name.split(".")[-3:])
+                user[bin_name] += count
+                sources[bin_name].add(point.get("f", ""))
             else:
                 raise ValueError(f"{dat}: unknown point type {kind!r}")
-    return code, user
+    # a line takes the smallest count of the blocks that span it
+    for (name, span, _, _), count in blocks.items():
+        for number in spanned({"l": span}):
+            key = (name, number, "line", "")
+            code[key] = min(code.get(key, count), count)
+    return code, user, sources
 
 
 def read_exclusions(path):
@@ -93,14 +112,58 @@ def excluded(rules, name, line, kind, used):
 
 
 def plan_points(path):
-    text = path.read_text()
-    start = text.find("\nCover points\n")
-    if start < 0:
-        raise ValueError(f"{path} has no Cover points section")
-    names = [match.group(1) for match in
-             (PLAN_POINT.match(line) for line in text[start:].splitlines()) if match]
+    """The first column of every list table in the Cover points section, up to the next
+    heading of the same or a higher level. The first row of each table is its header."""
+    lines = path.read_text().splitlines()
+    try:
+        start = lines.index("Cover points")
+    except ValueError:
+        raise ValueError(f"{path} has no Cover points section") from None
+    rule = HEADING.match(lines[start + 1]) if start + 1 < len(lines) else None
+    if not rule:
+        raise ValueError(f"{path}: Cover points is not a heading")
+    # levels in the order the document first uses them
+    levels = []
+    for number in range(1, len(lines)):
+        match = HEADING.match(lines[number])
+        if match and lines[number - 1].strip() and match.group(1) not in levels:
+            levels.append(match.group(1))
+    level = levels.index(rule.group(1))
+    names = []
+    header = False
+    row = None
+    for number in range(start + 2, len(lines)):
+        line = lines[number]
+        match = HEADING.match(line)
+        if match and lines[number - 1].strip() and levels.index(match.group(1)) <= level:
+            break
+        if line.startswith(".. list-table::"):
+            header = True
+            continue
+        # the first column runs from its row mark to the second column's mark
+        if PLAN_ROW.match(line):
+            row = (number + 1, [line[len("   * - "):].strip()])
+            continue
+        if row is None:
+            continue
+        if not line.startswith("     - "):
+            row[1].append(line.strip())
+            continue
+        first, cells = row
+        row = None
+        if header:
+            header = False
+            continue
+        column = " ".join(cells)
+        if not PLAN_COLUMNS.match(column):
+            raise ValueError(f"{path}:{first}: cover point column not ``name``[, ``name``]: "
+                             f"{column}")
+        names += PLAN_NAME.findall(column)
     if not names:
         raise ValueError(f"{path}: the Cover points section lists no point")
+    repeated = sorted({name for name in names if names.count(name) > 1})
+    if repeated:
+        raise ValueError(f"{path}: cover points listed twice: {', '.join(repeated)}")
     return names
 
 
@@ -120,7 +183,7 @@ def main():
     if not files:
         print(f"no coverage data in {opts.build}")
         return 1
-    code, user = read_counts(files)
+    code, user, sources = read_counts(files)
     rules = read_exclusions(opts.exclusions)
     points = plan_points(opts.plan)
 
@@ -154,6 +217,8 @@ def main():
         out.append(f"{unit:40} {lh:5}/{lt:<5} {percent(lh, lt):5.1f}% {bh:5}/{bt:<5} "
                    f"{percent(bh, bt):5.1f}%")
     total = [sum(values[index] for values in units.values()) for index in range(4)]
+    if not total[1] or not total[3]:
+        raise ValueError(f"no line or branch of rtl/ in the {len(files)} runs")
     line_share, branch_share = percent(total[0], total[1]), percent(total[2], total[3])
     out.append(f"{'total':40} {total[0]:5}/{total[1]:<5} {line_share:5.1f}% "
                f"{total[2]:5}/{total[3]:<5} {branch_share:5.1f}%")
@@ -167,10 +232,15 @@ def main():
 
     out += ["", "cover points of the test plan"]
     unhit = []
+    ambiguous = []
     for name in points:
         count = user.get(name)
         state = "MISSING" if count is None else ("NOT HIT" if count == 0 else f"{count}")
-        if not count:
+        # a label used in two files would count the events of both
+        if len(sources.get(name, ())) > 1:
+            ambiguous.append(name)
+            state = "AMBIGUOUS, in " + ", ".join(sorted(sources[name]))
+        elif not count:
             unhit.append(name)
         out.append(f"  {name:48} {state}")
 
@@ -181,11 +251,13 @@ def main():
         failures.append(f"branch coverage {branch_share:.1f}% below {BAR:.0f}%")
     if unhit:
         failures.append("cover points not hit: " + ", ".join(unhit))
+    if ambiguous:
+        failures.append("cover point labels in more than one file: " + ", ".join(ambiguous))
     if stale:
         failures.append(f"{len(stale)} exclusions match no point")
     out += [""] + failures
     out.append(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}%, "
-               f"{len(points) - len(unhit)} of {len(points)} cover points hit")
+               f"{len(points) - len(unhit) - len(ambiguous)} of {len(points)} cover points hit")
     text = "\n".join(out) + "\n"
     print(text, end="")
     if opts.out:
