@@ -489,9 +489,10 @@ not reached or not found, and on an exclusion that matches nothing.
 
 A point is counted over every instance and every build, so a line of
 ``mtm_pool`` reached in ``unit_pool`` or in any top-level test counts once. A
-line is covered only when every block that spans it was entered. The RAM
-wrappers form their own unit (sram), and the package functions form the unit
-pkg.
+line is covered when a block or branch arm that spans it was entered, as
+``verilator_coverage`` counts it, and the lines of cover properties are left
+out. The RAM wrappers form their own unit (sram), and the package functions
+form the unit pkg.
 
 Exclusions
 ^^^^^^^^^^

@@ -44,11 +44,11 @@ def spanned(point):
 
 def read_counts(files):
     """Sum the counts of each point over every run and instance, so an instance of another
-    build adds to the same point. A point is its file, lines, column and arm. A line is covered
-    only when every block that spans it was entered, and a branch arm is its file, line, column
-    and arm. A cover point is its label, and the files that hold the label are kept."""
-    blocks = defaultdict(int)
-    code = {}
+    build adds to the same point. A line is covered when a block or branch arm that spans it
+    was entered, as verilator_coverage counts it. The body of an if statement is spanned by
+    its branch arm only, so the arms count as blocks too. A branch arm is its file, line,
+    column and arm. A cover point is its label, and the files that hold the label are kept."""
+    code = defaultdict(int)
     user = defaultdict(int)
     sources = defaultdict(set)
     for dat in files:
@@ -63,13 +63,12 @@ def read_counts(files):
             if kind in ("line", "branch"):
                 if not point.get("f", "").startswith("rtl/"):
                     continue
-                if kind == "line":
-                    blocks[(point["f"], point.get("S") or point["l"], point.get("n", ""),
-                            point.get("o", ""))] += count
-                else:
+                if kind == "line" or point.get("S"):
+                    for number in spanned(point):
+                        code[(point["f"], number, "line", "")] += count
+                if kind == "branch":
                     arm = f"{point.get('o', '')}@{point.get('n', '')}"
-                    key = (point["f"], int(point["l"]), kind, arm)
-                    code[key] = code.get(key, 0) + count
+                    code[(point["f"], int(point["l"]), kind, arm)] += count
             elif kind == "user":
                 user[point.get("o", "")] += count
                 sources[point.get("o", "")].add(point.get("f", ""))
@@ -81,11 +80,6 @@ def read_counts(files):
                 sources[bin_name].add(point.get("f", ""))
             else:
                 raise ValueError(f"{dat}: unknown point type {kind!r}")
-    # a line takes the smallest count of the blocks that span it
-    for (name, span, _, _), count in blocks.items():
-        for number in spanned({"l": span}):
-            key = (name, number, "line", "")
-            code[key] = min(code.get(key, count), count)
     return code, user, sources
 
 
