@@ -485,7 +485,8 @@ built once. The report lists lines and branch arms of ``rtl/`` per file and per
 unit, the lines and arms not reached, and the count of every cover point below.
 The requirement is 90% of the lines and 90% of the branch arms, and every cover
 point reached. The report fails below either figure, on a cover point that is
-not reached or not found, and on an exclusion that matches nothing.
+not reached or not found, on a file of the large build (other than a package)
+without any counted point, and on an exclusion that matches nothing.
 
 A point is counted over every instance and every build, so a line of
 ``mtm_pool`` reached in ``unit_pool`` or in any top-level test counts once. A

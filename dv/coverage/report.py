@@ -20,6 +20,8 @@ UNITS = (("mtm_reserve", "reserve"), ("mtm_pool", "pool"), ("mtm_bankarray", "ba
          ("mtm_gate", "gate"), ("mtm_regs", "regs"), ("mtm_top", "top"),
          ("mtm_reset_sync", "top"), ("mtm_pkg", "pkg"))
 BAR = 90.0
+# every file of the product build must show points, except packages without functions in use
+FILE_LIST = ROOT / "rtl/mtm_large.f"
 
 
 def fields(key):
@@ -217,6 +219,12 @@ def main():
     out.append(f"{'total':40} {total[0]:5}/{total[1]:<5} {line_share:5.1f}% "
                f"{total[2]:5}/{total[3]:<5} {branch_share:5.1f}%")
 
+    listed = [line.strip() for line in FILE_LIST.read_text().splitlines()
+              if line.strip().endswith(".sv")]
+    absent = [name for name in listed if name not in per_file and not name.endswith("_pkg.sv")]
+    if absent:
+        out += ["", "files of the build without any point: " + ", ".join(absent)]
+
     out += ["", "not covered (file: lines, branch arms)"]
     out += [f"{name}: {', '.join(lines)}" for name, lines in sorted(missed.items())]
     stale = [rule for rule in rules if rule[4] not in used]
@@ -249,6 +257,8 @@ def main():
         failures.append("cover point labels in more than one file: " + ", ".join(ambiguous))
     if stale:
         failures.append(f"{len(stale)} exclusions match no point")
+    if absent:
+        failures.append(f"{len(absent)} files of the build without coverage data")
     out += [""] + failures
     out.append(f"coverage: lines {line_share:.1f}%, branches {branch_share:.1f}%, "
                f"{len(points) - len(unhit) - len(ambiguous)} of {len(points)} cover points hit")
