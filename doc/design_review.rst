@@ -508,13 +508,11 @@ wire.
        + 17 ns, so a slow time input cannot carry F ahead of the line-rate
        count. At the nominal rate the limit is not reached.
      - Fixed (Guard band). Under the limit F never exceeds the line-rate term
-       of the judgement, so the guard band keeps no F of its own.
-       ``unit_gate`` checks every ``be_fits`` against the model with the
-       limit. ``unit_gate_slow`` runs 2,000,000 back-to-back 64-byte frames at
-       an advance of 14.0 ns with gating disabled, after which best effort
-       must resume within one frame time of each of four openings. Top-level
-       test ``gate_slow`` has the same shape with 200 frames of 1,522 bytes
-       and three openings.
+       of the judgement, so the guard band keeps no F of its own. Unit test of
+       the gate (2,000,000 back-to-back 64-byte frames at an advance of
+       14.0 ns with gating disabled, then best effort resumes within one frame
+       time of each of four openings). Top-level test ``gate_slow`` (200
+       frames of 1,522 bytes in the same shape, three openings).
 
 Findings on ring segments lent to the pool
 ------------------------------------------

@@ -832,29 +832,19 @@ Scheduled frames
 
 Let R be the cycle in which a scheduled frame is reserved. R is c0 + 1, where
 c0 is the cycle its first ingress beat is accepted, unless the frame waited
-behind its port's previous scheduled frame (see Write path). Let E be the cycle
-in which the MAC takes the last beat of the frame before it on the port (if
-any), of either class. A scheduled frame starts cut-through at a fixed time
-after the later of R and E. Its first beat is presented in cycle
+behind its port's previous scheduled frame (see Write path). A scheduled frame
+starts cut-through at a fixed time after R. Its first beat is presented in
+cycle
 
-    max(R + 10, E + 8, g + 8)
+    max(R + 10, g + 8)
 
 where g is the first cycle of the scheduled gate's current open window (the
 first cycle of a run of cycles whose gate time lies in an open scheduled
-window), provided that no earlier frame of its queues is pending,
-``EGRESS_EN`` is set and the start check passes. In other words, the first
-beat comes in the first cycle s at or after max(R + 10, E + 8) for which the
-scheduled gate is open in all of cycles s - 8 to s - 1. When the gate closes
-after R or E but before s, the frame waits for the next open window and starts
-in its eighth cycle (g + 8 with the new g) or later by the same rule. For a
-frame reserved while its gate is open and after the frame before it has ended
-(E at most R + 2), the first beat therefore comes exactly 11 cycles after its
-first ingress beat, whatever the arrival phase.
-
-The 8 cycles after E cover a header and first word read from nothing, which
-the egress needs when it puts back a best-effort frame that it had read ahead
-of the scheduled frame. A frame that waited behind a busy egress therefore
-starts at the same cycle whatever the egress had read ahead.
+window), provided that in the cycle before, the egress is idle, no earlier
+frame of its queues is pending, ``EGRESS_EN`` is set and the start check
+passes. For a frame reserved while its gate is open and its egress idle, the
+first beat therefore comes exactly 11 cycles after its first ingress beat,
+whatever the arrival phase.
 
 The start check protects the egress from overtaking a slow writer. It passes
 when the frame is complete or when at decision age a (cycles since R + 1) the

@@ -6,7 +6,6 @@ module tb_mtm_egress;
   localparam int AgeLimit = (1 << AgeW) - 1;
   localparam int MaxCycles = 600000;
   localparam int ReopenLatency = 8;
-  localparam int FreeLatency = 8;
   localparam int RandomFrames = 120;
   localparam int PoolWords = PoolSegBanks * BankWords;
 
@@ -1005,7 +1004,7 @@ module tb_mtm_egress;
                  f.start_at);
         end
         StartAfterPrevious:
-        if (frame_first_valid != last_handshake + FreeLatency) begin
+        if (frame_first_valid != last_handshake + 1) begin
           $fatal(1, "frame %0d: first tvalid in cycle %0d, previous ended %0d", f.id,
                  frame_first_valid, last_handshake);
         end
@@ -1178,8 +1177,7 @@ module tb_mtm_egress;
     watch_bank = -1;
   endtask
 
-  // a scheduled frame due while a long best-effort frame is on the wire follows its last beat by
-  // FreeLatency cycles
+  // a scheduled frame due while a long best-effort frame is on the wire follows it directly
   task automatic test_busy();
     frame_c be;
     frame_c f;

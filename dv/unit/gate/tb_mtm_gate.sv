@@ -44,7 +44,13 @@ module tb_mtm_gate;
   int   cyc = 0;
   int   first = 0;
 
-  always #5 clk = ~clk;
+  // the clock stops when the main scenario hands over to the slow-input run
+  bit   main_done = 1'b0;
+  logic slow_done;
+
+  initial begin
+    while (!main_done) #5 clk = ~clk;
+  end
 
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -80,6 +86,11 @@ module tb_mtm_gate;
       .query_i   (query),
       .status_o  (status),
       .tx_start_i(tx)
+  );
+
+  tb_mtm_gate_slow u_slow (
+      .start_i(main_done),
+      .done_o (slow_done)
   );
 
   // time input history, hist[c] is the time input during cycle c
@@ -1426,6 +1437,8 @@ module tb_mtm_gate;
              cancels_taken, cancels_refused);
     $display("openings of the longest window taking the frame %0d, resolver worst case %0d cycles",
              first_fits, resolve_worst);
+    main_done = 1'b1;
+    wait (slow_done);
     $display("PASS");
     $finish;
   end

@@ -1,11 +1,14 @@
 // Best effort after a long run of back-to-back frames with the time input at its slowest ordinary
-// advance. The guard band runs on its own behind a time base, so that millions of frames take
-// little time, and the entry in force is given to it as the executor would.
-module tb_mtm_gate_slow;
+// advance. The guard band runs on its own behind a time base of its own, so that millions of
+// frames take little time, and the entry in force is given to it as the executor would.
+module tb_mtm_gate_slow (
+    input  logic start_i,
+    output logic done_o
+);
 
   import mtm_pkg::*;
   import mtm_gate_pkg::gate_tb_t;
-  import mtm_gate_pkg::gate_cur_t;
+  import mtm_gate_pkg::gate_slot_t;
   import mtm_gate_pkg::list_info_t;
 
   // figures of the gate specification, typed in independently of the RTL package
@@ -22,7 +25,11 @@ module tb_mtm_gate_slow;
   logic   rst_n = 1'b0;
   longint cyc = 0;
 
-  always #5 clk = ~clk;
+  initial begin
+    done_o = 1'b0;
+    wait (start_i);
+    forever #5 clk = ~clk;
+  end
 
   always @(posedge clk) cyc <= cyc + 1;
 
@@ -30,7 +37,7 @@ module tb_mtm_gate_slow;
   logic [63:0] time_ns;
   logic [7:0] time_frac;
   gate_tb_t tb_bus;
-  gate_cur_t cur;
+  gate_slot_t cur;
   list_info_t [1:0] info;
   logic enable = 1'b0;
   gate_query_t query = '0;
@@ -63,8 +70,8 @@ module tb_mtm_gate_slow;
   // executor presents it. Entry 0 closes best effort for ClosedNs, and entry 1 keeps it open to
   // the end of the cycle, where the next close is. The close after entry 0 lies 80 us past its end
   // and counts as none.
-  function automatic gate_cur_t slot_at(longint unsigned t, bit valid);
-    gate_cur_t slot;
+  function automatic gate_slot_t slot_at(longint unsigned t, bit valid);
+    gate_slot_t slot;
     longint unsigned cycle_start;
     slot = '0;
     if (!valid || t < list_base) return slot;
@@ -208,6 +215,7 @@ module tb_mtm_gate_slow;
 
     run_frames = 2_000_000;
     void'($value$plusargs("slow_frames=%d", run_frames));
+    wait (start_i);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (Delay + 20) @(posedge clk);
@@ -262,8 +270,7 @@ module tb_mtm_gate_slow;
     $display(
         "slow run: %0d frames at %0d/256 ns a cycle over %0d cycles, latest resume %0d ns after an opening (bound %0d ns), %0d gated frames before their close on the wire",
         frames, SlowAdvance, cyc, worst, wire_of(FrameBytes), checked);
-    $display("PASS");
-    $finish;
+    done_o = 1'b1;
   end
 
 endmodule
