@@ -507,12 +507,7 @@ wire.
      - In every cycle with a valid gate time, F is limited to Tg(y) + R(y + 1)
        + 17 ns, so a slow time input cannot carry F ahead of the line-rate
        count. At the nominal rate the limit is not reached.
-     - Fixed (Guard band). Under the limit F never exceeds the line-rate term
-       of the judgement, so the guard band keeps no F of its own. Unit test of
-       the gate (2,000,000 back-to-back 64-byte frames at an advance of
-       14.0 ns with gating disabled, then best effort resumes within one frame
-       time of each of four openings). Top-level test ``gate_slow`` (200
-       frames of 1,522 bytes in the same shape, three openings).
+     - Not fixed in this version.
 
 Findings on ring segments lent to the pool
 ------------------------------------------

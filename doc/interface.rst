@@ -974,20 +974,12 @@ after reset and changes only in cycles y with a valid gate time:
 * in a cycle whose gate time comes from a step and whose previous cycle had a
   valid gate time, F becomes Tg(y) + max(0, F - Tg(y - 1)), plus W(L) when
   ``tx_start_i`` is valid,
-* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L),
-* in every such cycle F is then limited to Tg(y) + R(y + 1) + 17 ns.
+* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L).
 
 R(y) is the wire time left at the start of cycle y, a multiple of 1/8 ns. R is
 0 after reset, and in every cycle y, R(y + 1) = max(0, R(y) + W(L) - 15.625 ns),
 with W(L) counted when ``tx_start_i`` is valid. R does not depend on the time
 input, so a step leaves it unchanged.
-
-The limit on F matters only while the time input runs slow. Every start adds
-W(L) to F, and over a long run of back-to-back frames the gate time advances
-by less than W(L) per frame, so without the limit F would run ahead of the
-wire by a fraction of the whole run. At the nominal rate the limit is not
-reached. Under the limit F never exceeds the third term of the judgement
-below, so it never decides a query.
 
 The egress starts a cut-through frame with L set to its reserved length in
 bytes, 4 x (rsv_words - 1), because its final length is not known yet. When
@@ -1085,7 +1077,8 @@ The terms of the judgement give that bound:
   for any length), the fraction of the time input (1 ns), the cycle in which
   the MAC may take the first beat after the wire has become free (15.63 ns),
   rounding and 11 ns to spare,
-* F, held to the line-rate count, adds nothing to the bound.
+* F keeps the nominal count in gate time, so no frame is admitted that the
+  nominal count alone would refuse.
 
 Beyond the range the same rule applies. With the time input running fast by a
 fraction e, a frame can then end after X by up to

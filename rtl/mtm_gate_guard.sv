@@ -55,6 +55,7 @@ module mtm_gate_guard
   } slack_stage_t;
 
   localparam room_t RoomFar = '1;
+  localparam busy_t BusyFar = '1;
   localparam line_t LineFar = '1;
   localparam line_t LineFloor = line_t'(LineFloorNs << LineFracW);
   localparam logic [LineW:0] LineLow = (LineW + 1)'(LineFloor) + (LineW + 1)'(LineDrain);
@@ -66,6 +67,8 @@ module mtm_gate_guard
   slack_stage_t slack_q;
   gate_ns_t gate_ns_q;
   lag_t lag_q;
+  lag_t advance_q;
+  busy_t busy_q;
   line_t line_q;
   gate_status_t status_q;
 
@@ -79,18 +82,30 @@ module mtm_gate_guard
   room_t room_handover;
   room_t room_handover_start;
   logic [RoomW:0] left;
+  logic [RoomW:0] left_busy;
+  logic [RoomW:0] left_line;
+  logic [RoomW:0] left_lag;
   logic blank;
-  lag_t advance;
+  logic wire_step;
+  close_t wire_len;
+  logic signed [CloseW:0] wire_delta;
+  logic [BusyW:0] busy_carry;
+  logic [BusyW:0] busy_drain;
+  logic drained;
   logic advance_ordinary;
   span_t tx_span;
   span_t trim_span;
+  close_t trim_len;
+  busy_t busy_base;
   line_t line_trim;
   line_t line_base;
   logic [LineW:0] line_sum;
   logic [LineW:0] line_diff;
   line_t line_d;
   busy_t line_busy;
-  busy_t reach;
+  logic busy_over_line;
+  logic busy_over_lag;
+  logic line_over_lag;
 
   // the concatenations of span_len and line_add stand for these products
   if ((ByteNs != (1 << ByteShift)) ||
@@ -115,6 +130,11 @@ module mtm_gate_guard
       return RoomFar;
     end
     return room_t'(diff);
+  endfunction
+
+  // wire time of a byte span
+  function automatic close_t span_len(span_t span);
+    return close_t'({span, ByteShift'(0)});
   endfunction
 
   // gate state on its way to the gate time
@@ -160,13 +180,15 @@ module mtm_gate_guard
     close_d.handover_start_room = room_handover_start;
   end
 
-  // Lag from the previous gate time to the guard point. It is exact only between steps, which is
-  // when the slack uses it.
+  // Lag from the previous gate time to the guard point, and advance of the next gate time. Both
+  // are exact only between steps, which is when the slack and the wire model use them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lag_q <= '0;
+      advance_q <= '0;
     end else begin
       lag_q <= lag_t'(tb_i.ns[TapGuard-1] - tb_i.ns[TapGate]);
+      advance_q <= lag_t'(tb_i.ns[TapGate-1] - tb_i.ns[TapGate]);
     end
   end
 
@@ -177,12 +199,26 @@ module mtm_gate_guard
   assign distant = use_handover ? close_q.handover_distant : close_q.cur_distant;
   assign room = use_handover ? close_q.handover_room : close_q.cur_room;
 
-  // Room before the close, counted from the later of the gate time and the line-rate count. The
-  // nominal count F is limited to the line-rate count less its 4097/4096 scaling, so it never
-  // reaches further and is not kept.
+  // Room before the close, counted from the latest of the gate time and the two busy counts. The
+  // room is taken from each of the three side by side and the comparisons only pick one, so the
+  // stage is no deeper than with one busy count.
   assign line_busy = busy_t'(line_q >> LineFracW);
-  assign reach = (line_busy > busy_t'(lag_q)) ? line_busy : busy_t'(lag_q);
-  assign left = {1'b0, room} - (RoomW + 1)'(reach);
+  assign busy_over_line = busy_q >= line_busy;
+  assign busy_over_lag = busy_q > busy_t'(lag_q);
+  assign line_over_lag = line_busy > busy_t'(lag_q);
+  assign left_busy = {1'b0, room} - (RoomW + 1)'(busy_q);
+  assign left_line = {1'b0, room} - (RoomW + 1)'(line_busy);
+  assign left_lag = {1'b0, room} - (RoomW + 1)'(lag_q);
+
+  always_comb begin
+    if (busy_over_line && busy_over_lag) begin
+      left = left_busy;
+    end else if (!busy_over_line && line_over_lag) begin
+      left = left_line;
+    end else begin
+      left = left_lag;
+    end
+  end
 
   // hold be_fits low while the gate time and the wire busy time straddle a step
   assign blank = |(tb_i.mark[TapPrev-1:TapGuard] & tb_i.valid[TapPrev-1:TapGuard]);
@@ -207,9 +243,36 @@ module mtm_gate_guard
     end
   end
 
-  // frame and trimmed bytes, a cut-through frame hands back at its last beat what it did not send
-  assign tx_span   = span_t'(tx_start_i.len_bytes) + span_t'(OverheadBytes);
+  // Wire model, kept as the busy time left after the previous gate time. A step carries it over
+  // unchanged, an ordinary cycle drains it by the advance. It saturates at BusyFar.
+  assign wire_step = tb_i.mark[TapGate] && tb_i.valid[TapPrev];
+  assign tx_span = span_t'(tx_start_i.len_bytes) + span_t'(OverheadBytes);
+  assign wire_len = tx_start_i.valid ? span_len(tx_span) : '0;
+  assign wire_delta = $signed({1'b0, wire_len}) - $signed((CloseW + 1)'(advance_q));
+
+  // bytes that a cut-through frame reserved but did not send leave both counts at its last beat
   assign trim_span = tx_start_i.trim ? span_t'(tx_start_i.trim_bytes) : '0;
+  assign trim_len = span_len(trim_span);
+  assign busy_base = (busy_q > busy_t'(trim_len)) ? busy_q - busy_t'(trim_len) : '0;
+
+  assign busy_carry = {1'b0, busy_base} + (BusyW + 1)'(wire_len);
+  assign busy_drain = {1'b0, busy_base} + (BusyW + 1)'(wire_delta);
+  assign drained = busy_base <= busy_t'(advance_q);
+  assign advance_ordinary = (advance_q >= AdvanceLow) && (advance_q <= AdvanceHigh);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else if (tb_i.valid[TapGate]) begin
+      if (wire_step) begin
+        busy_q <= busy_carry[BusyW] ? BusyFar : busy_carry[BusyW-1:0];
+      end else if (drained) begin
+        busy_q <= busy_t'(wire_len);
+      end else begin
+        busy_q <= busy_drain[BusyW] ? BusyFar : busy_drain[BusyW-1:0];
+      end
+    end
+  end
 
   // Line-rate count of the wire, drained by the block clock whatever the time input does. It
   // rests at LineFloor, 17 ns for one advance and the fraction of the time input, so that its
@@ -261,15 +324,12 @@ module mtm_gate_guard
   `MTM_ASSERT_KNOWN(StatusKnown, status_o)
   `MTM_ASSERT_KNOWN(QueryKnown, query_i.valid)
   `MTM_ASSERT_KNOWN(StartKnown, tx_start_i.valid)
-  // the lag is only exact while the advance is ordinary
-  assign advance = lag_t'(tb_i.ns[TapGate] - tb_i.ns[TapPrev]);
-  assign advance_ordinary = (advance >= AdvanceLow) && (advance <= AdvanceHigh);
-
   `MTM_ASSERT(AdvanceOrdinary, tb_i.valid[TapPrev] && !tb_i.mark[TapGate] |-> advance_ordinary)
   `MTM_ASSERT(GateTimeCopy, gate_ns_q == tb_i.ns[TapGate])
+  `MTM_ASSERT(BusyBelowLimit, busy_q != BusyFar)
   `MTM_ASSERT(LineBelowLimit, line_q != LineFar)
   `MTM_ASSERT(LineAboveFloor, line_q >= LineFloor)
-  `MTM_COVER(LineAboveLag, line_busy > busy_t'(lag_q))
+  `MTM_COVER(LineAboveBusy, !busy_over_line && line_over_lag)
   `MTM_COVER(CloseFromHandover, use_handover)
 
 endmodule
