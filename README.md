@@ -66,7 +66,7 @@ against a stepped time base.
 
 The test command, which CI runs, is
 
-    make lint test elab mutants
+    make lint test elab coverage mutants
     make -j3 formal
 
 | target | what it runs |
