@@ -3,8 +3,8 @@
 // Written from the macros' port lists, not from the kit's models: a port with MEN high
 // writes DIN under the bit mask BM when WEN is high and registers the addressed row on
 // DOUT when REN is high; DOUT holds otherwise. The array starts unknown (X in Icarus), the
-// BIST ports are not modelled and A_DLY is ignored. Plain Verilog-2005 for Icarus and
-// Verilator.
+// BIST ports are not modelled and A_DLY is ignored. Plain Verilog-2005, for both
+// simulators of make netlist-test.
 
 module mtm_sram_model_port #(
     parameter Depth = 512,

@@ -59,6 +59,13 @@ export TNS_END_PERCENT ?= 100
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
+# The small build's pool keeps its 256 x 32 descriptor words in flops: rtl/mtm_sram_2p.sv
+# selects a kit macro for 1024, 512 and 64 words only. The flow's limit is raised for it so
+# that the small pool is laid out as the small build has it.
+ifeq ($(UNIT)-$(SIZE),mtm_pool-small)
+  export SYNTH_MEMORY_MAX_BITS = 8192
+endif
+
 # second attempt of a unit that did not close
 ifeq ($(FLOW_VARIANT),try2)
   export SKIP_INCREMENTAL_REPAIR ?= 1

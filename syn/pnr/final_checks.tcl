@@ -16,8 +16,7 @@ proc path_line {out key path} {
 }
 
 # worst setup and hold path at each corner
-foreach corner [sta::corners] {
-  set name [$corner name]
+foreach name $::env(CORNERS) {
   path_line $out "setup $name" \
     [lindex [find_timing_paths -path_delay max -corner $name -sort_by_slack] 0]
   path_line $out "hold $name" \

@@ -1,0 +1,343 @@
+Layout
+======
+
+``make pnr`` takes the units of Montuno-TM one at a time through the stock
+OpenROAD flow (OpenROAD-flow-scripts, platform ``ihp-sg13g2``) to a routed
+layout, and ``make netlist-test`` simulates the synthesized netlist. Both
+run outside CI. The large build has about 1.07 million cells and 225 SRAM
+macros (``make synth``), so it is laid out unit by unit from one
+configuration and one constraint file. Layout results are written outside
+the repository.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make pnr UNIT=mtm_gate``
+     - the flow on one unit, then ``syn/pnr/report.py`` on it
+   * - ``make pnr``
+     - the flow on every unit in turn (a failed unit does not stop the
+       next), then the report of all units; fails if any flow or report
+       fails
+   * - ``make pnr-report [UNIT=...]``
+     - the report of finished runs only
+   * - ``make netlist-test``
+     - ``netlist-xcheck`` and ``netlist-smoke`` on the netlist of
+       ``netlist-synth`` (below)
+
+Variables of ``make pnr``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Meaning
+   * - ``UNIT``
+     - ``mtm_gate_timebase``, ``mtm_gate``, ``mtm_ingress``,
+       ``mtm_egress``, ``mtm_regs``, ``mtm_pool``, ``mtm_reserve`` or
+       ``mtm_bankarray``
+   * - ``SIZE``
+     - ``large`` or ``small`` (``+define+MTM_BUILD_SMALL``); by default
+       ``small`` for the four units past 40,000 cells, ``large`` for the
+       others
+   * - ``FLOW_VARIANT``
+     - ``base`` for the first attempt, ``try2`` for the second (its
+       settings are in ``syn/pnr/config.mk``)
+   * - ``PNR_RUNS``
+     - folder of the runs, ``../pnr_runs`` beside the work tree by
+       default; each unit has ``PNR_RUNS/<unit>`` with the flow's
+       ``logs``, ``reports``, ``results`` and ``objects`` and the make
+       log ``flow.log`` (``flow_try2.log`` for the second attempt)
+
+Flow and configuration
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Content
+   * - ``syn/pnr/config.mk``
+     - the ORFS design configuration; the unit and size are chosen by
+       ``UNIT`` and ``SIZE``
+   * - ``syn/mtm_top.sdc``
+     - the constraints, shared with ``make synth``
+   * - ``syn/pnr/pdn.tcl``
+     - the power grid, with the grid over the SRAM macros
+   * - ``syn/pnr/final_checks.tcl``
+     - run by the flow after its final report: worst setup and hold path
+       at each corner, routed nets, cells, macros and area, in
+       ``reports/.../mtm_final.rpt``
+   * - ``syn/pnr/report.py``
+     - reads ``mtm_final.rpt`` and the detailed router's metrics
+       (``logs/.../5_2_route.json``) of each unit and variant and prints
+       one row each; a missing report or an unparsed line fails it and
+       names the file
+   * - ``syn/pnr/pnr.mk``
+     - the make targets
+
+The configuration reads the file list of the large build with the Yosys
+slang front end (``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``),
+with ``DESIGN_NAME`` set to the unit and ``-DMTM_BUILD_SMALL`` for the
+small size. ``mtm_gate`` and ``mtm_egress`` are laid out as the instance of
+port 0 (``VERILOG_TOP_PARAMS = Port 0``). Timing is at the corners
+``slow`` (1.08 V, 125 C) and ``fast`` (1.32 V, -40 C for the cells,
+-55 C for the macros), with the Liberty files, LEF and GDS of the five kit
+macros that ``rtl/mtm_sram_sp.sv`` and ``rtl/mtm_sram_2p.sv`` select:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Size (um)
+     - Selected for
+   * - ``RM_IHPSG13_1P_512x32_c2_bm_bist``
+     - 416.64 x 191.34
+     - ``mtm_sram_sp`` of 512 x 32 (buffer banks)
+   * - ``RM_IHPSG13_1P_64x64_c2_bm_bist``
+     - 784.48 x 64.36
+     - ``mtm_sram_sp`` of 64 x 64 (ingress descriptors)
+   * - ``RM_IHPSG13_2P_1024x32_c2_bm_bist``
+     - 685.49 x 385.37
+     - ``mtm_sram_2p`` of 1024 x 32 (ingress staging)
+   * - ``RM_IHPSG13_2P_512x32_c2_bm_bist``
+     - 685.49 x 219.77
+     - ``mtm_sram_2p`` of 512 x 32 (cut-through FIFO, pool descriptors)
+   * - ``RM_IHPSG13_2P_64x32_c2``
+     - 702.83 x 74.87
+     - ``mtm_sram_2p`` of 64 x 32 (gate lists, close times)
+
+Other RAMs of the RTL (the delay line of ``mtm_gate_timebase``, 64 words
+wide of another width) are flops; none is over the flow's limit of 4,096
+bits (``SYNTH_MEMORY_MAX_BITS``), which would stop synthesis.
+
+.. list-table:: Flow settings (``syn/pnr/config.mk``)
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Why
+   * - ``CORE_UTILIZATION``
+     - 40
+     - the core is sized from the cell and macro area; macros are placed
+       by the flow (``rtl_macro_placer``)
+   * - ``PLACE_DENSITY``
+     - 0.60
+     -
+   * - ``CORE_MARGIN``
+     - 20 um
+     - the power ring sits 20 um inside the die
+   * - ``MACRO_PLACE_HALO``
+     - 20 um
+     - room for pins and the macro grid's stripes beside a macro
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2 ns
+     - hold repair aims 0.2 ns above zero
+   * - ``TNS_END_PERCENT``
+     - 100
+     - setup repair works on every violating endpoint
+   * - ``NUM_CORES``
+     - 3
+     - the machine is shared
+   * - ``SKIP_INCREMENTAL_REPAIR``
+     - 1 in ``try2`` only
+     - for a unit whose global route stops on DRT-9419 after a far-missed
+       clock
+
+Power grid
+~~~~~~~~~~
+
+``syn/pnr/pdn.tcl`` keeps the platform's grid for the standard cells (a
+TopMetal1 and TopMetal2 ring, Metal1 rails, TopMetal1 and TopMetal2 stripes
+every 75.6 um) and adds a grid over every macro. The macro supply pins
+``VDD!``, ``VDDARRAY!`` and ``VSS!`` are vertical Metal4 bars, ``VDD!``
+over the periphery and ``VDDARRAY!`` over the array; ``VDD!`` and
+``VDDARRAY!`` join the net ``VDD`` and ``VSS!`` the net ``VSS``. Pairs of
+horizontal Metal5 stripes (1.8 um wide, 4.2 um apart, every 12 um) cross the
+bars of both parts of even the lowest macro (64.36 um) and are joined to
+the core grid's TopMetal1 stripes above them.
+
+Constraints
+-----------
+
+``syn/mtm_top.sdc`` serves ``make synth`` (``mtm_top``) and every unit of
+``make pnr``: every design has the ports ``clk_i`` and ``rst_ni``. The
+budgets are named variables at the top of the file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Variable
+     - Value
+   * - Clock ``clk_i``
+     - ``clk_period``
+     - 15.625 ns (64 MHz)
+   * - Maximum input delay, every input but ``clk_i``
+     - ``in_max_pct``
+     - 40% of the period, 6.250 ns
+   * - Minimum input delay, every input but ``clk_i``
+     - ``in_min``
+     - 0.100 ns
+   * - Maximum output delay, every output
+     - ``out_max_pct``
+     - 40% of the period, 6.250 ns
+   * - Minimum output delay, every output
+     - ``out_hold``
+     - -0.200 ns: a hold requirement of 0.2 ns at the neighbour
+   * - Input driver
+     - ``in_cell``
+     - ``sg13g2_buf_4``
+   * - Output load
+     - ``out_load``
+     - 6 fF
+
+The budgets assume that a flop of the neighbouring block on the same clock
+drives or samples each port. The maximum delays give the neighbour 40% of
+the cycle for its clock-to-output or setup time and the wire; the minimum
+input delay is its fastest launch, and the minimum output delay requires
+every output to hold for 0.2 ns after the clock edge. The clock at the
+ports is ideal, so the clock tree's insertion delay inside a unit counts
+against the input hold checks, which hold repair covers.
+
+The unit budgets are not a split of the period between neighbours: two
+units at 40% each leave 60% of the cycle on each side of a unit-to-unit
+path. A unit that meets them does not by itself meet the paths between
+units; those are timed whole by ``make synth`` on ``mtm_top``.
+
+Before this version the budgets were 30% of the period and there were no
+minimum delays.
+
+.. list-table:: Timing exceptions
+   :header-rows: 1
+
+   * - Exception
+     - Reason
+   * - ``set_false_path -from [get_ports rst_ni]``
+     - ``rst_ni`` is asserted asynchronously and released by
+       ``mtm_reset_sync``, so it has no timing relation to ``clk_i`` at the
+       top. At a unit's port ``rst_ni`` is the output of ``mtm_reset_sync``;
+       its release to the unit's flops is not timed by these constraints.
+       ``rst_ni`` has the input delays of the other inputs all the same.
+
+Sizes
+-----
+
+A unit under 40,000 cells is laid out at the size it has in the large
+build, and a unit past it at the small build's size. The RTL has no size
+between the small build and the formal build: ``mtm_pkg`` sets every size
+from ``MTM_BUILD_SMALL`` or ``MTM_BUILD_FORMAL``, and no unit has a size
+parameter of its own. The formal build (two ports, six banks of 8 words) is
+not used: it also turns the kit macros off in the RAM wrappers, so it would
+lay out flop arrays that the product never has.
+
+.. list-table:: Sizes laid out (cells from the mapping of ``make synth``,
+   large build, and of ``make netlist-test``, small build)
+   :header-rows: 1
+
+   * - Unit
+     - Cells, large build
+     - Cells, small build
+     - Size laid out
+     - Macros
+   * - ``mtm_gate_timebase``
+     - 5,499
+     - 5,499
+     - large
+     - none
+   * - ``mtm_gate``
+     - 21,304 (one of 16)
+     - 21,220 (one of 8)
+     - large, port 0
+     - 3 ``RM_IHPSG13_2P_64x32_c2``
+   * - ``mtm_ingress``
+     - 3,758 (one of 16)
+     - 3,662 (one of 8)
+     - large
+     - 1 each of ``1P_64x64``, ``2P_1024x32``, ``2P_512x32``
+   * - ``mtm_egress``
+     - 10,541 (one of 16)
+     - 9,850 (one of 8)
+     - large, port 0
+     - none
+   * - ``mtm_regs``
+     - 73,727
+     - 39,725
+     - small
+     - none
+   * - ``mtm_pool``
+     - 52,693
+     - 21,428
+     - small
+     - none: the 256 x 32 descriptor words of the small build are flops
+   * - ``mtm_reserve``
+     - 127,019
+     - 42,677
+     - small, the smallest size with the product's logic
+     - none
+   * - ``mtm_bankarray``
+     - 237,409
+     - 64,451
+     - small, 64 banks, the smallest bank count of a product build
+     - 64 ``1P_512x32``
+
+Results
+-------
+
+RESULTS
+
+Netlist simulation
+------------------
+
+``make netlist-test`` runs two simulations of one synthesized netlist, the
+small build (8 ports, 64 banks), which is the smallest product build and
+simulates within a CI-like budget; the large build's netlist is twice its
+size. The full top-level testbench uses classes, queues and unpacked
+structures that Icarus does not compile, so Icarus runs a bench of its own
+and Verilator runs the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``netlist-synth``
+     - the small build mapped to the IHP SG13G2 cells (slow corner) and
+       kit macros by the scripts of ``make synth`` (``syn/synth_read.tcl``,
+       ``syn/synth_units.py``, ``syn/synth.tcl``, ``syn/synth_join.tcl``)
+       into ``$(BUILD_DIR)/netlist/syn/mtm_top/mtm_top.v``, 451,455 cells
+       and no macro other than those of ``make synth``'s wrappers
+   * - ``netlist-xcheck``
+     - Icarus (``iverilog -g2012 -gno-specify``) on the netlist with the
+       kit's cell models (``libs.ref/sg13g2_stdcell/verilog``,
+       ``sg13g2_stdcell.v`` and ``sg13g2_udp.v``) and the RAM models of
+       ``dv/netlist/sram_models.v``; bench ``dv/netlist/tb_xcheck.v``
+   * - ``netlist-smoke``
+     - Verilator on ``dv/tb/tb_top.sv`` with ``+test=smoke`` against the
+       same netlist, its cells written as logic from their Liberty
+       functions (``dv/netlist/logic.tcl``), and the same RAM models; the
+       checker binds of the RTL tests are left out, as the netlist has no
+       internal signals to bind to
+
+``dv/netlist/sram_models.v`` models the five kit macros from their port
+lists, not from the kit's models: a port with ``MEN`` high writes ``DIN``
+under the bit mask when ``WEN`` is high and registers the addressed row on
+``DOUT`` when ``REN`` is high, and ``DOUT`` holds otherwise. The array
+starts unknown.
+
+The X check starts with every flop and RAM row at X and every input at a
+known idle value (no stream beat, no APB access, every ``m_axis_tready``
+high, the time input counting). It holds ``rst_ni`` low for 16 cycles,
+releases it, and in each of the next 200 cycles checks that every bit of
+``s_axis_tready``, ``m_axis_tvalid``, ``pready``, ``pslverr`` and the gate
+states that each ``mtm_gate`` hands to its egress (``gate_status`` in
+``mtm_top``, 32 bits) is 0 or 1. It then makes an APB read of the ID
+register, checks ``pready``, ``pslverr`` and ``prdata`` as well, and checks
+four more idle cycles. It prints ``PASS`` only when no bit was unknown, and
+the target fails otherwise.
+
+NETLIST_RESULTS
