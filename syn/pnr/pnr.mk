@@ -2,6 +2,8 @@
 #   make pnr UNIT=mtm_gate            one unit (SIZE and FLOW_VARIANT as in config.mk)
 #   make pnr                          every unit in turn, then the report of all
 #   make pnr-report [UNIT=...]        the figures of finished runs (syn/pnr/report.py)
+#   make pnr-final UNIT=...           the flow's final report step again on a routed unit, with
+#                                     syn/pnr/final_checks.tcl, then its figures
 # Layouts, logs and reports go to PNR_RUNS/<unit>, a folder outside the repository.
 
 FLOW_HOME ?= /opt/orfs/flow
@@ -12,7 +14,7 @@ PNR_CONFIG := $(abspath syn/pnr/config.mk)
 PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   FLOW_HOME=$(FLOW_HOME)
 
-.PHONY: pnr pnr-unit pnr-report
+.PHONY: pnr pnr-unit pnr-report pnr-final
 
 ifeq ($(UNIT),)
 # Every unit runs, a failed one does not stop the next, and the report names the misses.
@@ -34,3 +36,9 @@ pnr-unit:
 
 pnr-report:
 	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(UNIT)
+
+pnr-final:
+	cd $(PNR_RUNS)/$(UNIT) && env -u MAKEFLAGS -u MFLAGS $(PNR_MAKE) UNIT=$(UNIT) \
+	  $(if $(SIZE),SIZE=$(SIZE)) $(if $(FLOW_VARIANT),FLOW_VARIANT=$(FLOW_VARIANT)) \
+	  WORK_HOME=$(PNR_RUNS)/$(UNIT) do-6_report > $(PNR_RUNS)/$(UNIT)/final$(if $(FLOW_VARIANT),_$(FLOW_VARIANT)).log 2>&1
+	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(if $(FLOW_VARIANT),--variant $(FLOW_VARIANT)) $(UNIT)
