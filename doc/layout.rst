@@ -143,8 +143,12 @@ bits (``SYNTH_MEMORY_MAX_BITS``), which would stop synthesis.
    * - ``NUM_CORES``
      - 3
      - the machine is shared
+   * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``SETUP_SLACK_MARGIN``
+     - 30, 0.50 and 0.3 ns in ``try2``
+     - the second attempt of a unit that missed: shorter wires and setup
+       repair past zero
    * - ``SKIP_INCREMENTAL_REPAIR``
-     - 1 in ``try2`` only
+     - 1 on the command line where needed
      - for a unit whose global route stops on DRT-9419 after a far-missed
        clock
 

@@ -54,8 +54,16 @@ export CORE_MARGIN ?= 20
 export MACRO_PLACE_HALO ?= 20 20
 export TNS_END_PERCENT ?= 100
 
-# floorplan of each unit: a utilization for units of standard cells only, a die area where
-# macros set the size (die = core + 2 x CORE_MARGIN)
+# second attempt of a unit that did not close: a sparser core and placement, and setup
+# repair that aims 0.3 ns above zero. A unit whose global route stops on DRT-9419 after a
+# far-missed clock is run again with SKIP_INCREMENTAL_REPAIR=1 on the make command line.
+ifeq ($(FLOW_VARIANT),try2)
+  export CORE_UTILIZATION ?= 30
+  export PLACE_DENSITY ?= 0.50
+  export SETUP_SLACK_MARGIN ?= 0.3
+endif
+
+# floorplan: the core is sized from the cell and macro area, and the flow places the macros
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
@@ -66,7 +74,3 @@ ifeq ($(UNIT)-$(SIZE),mtm_pool-small)
   export SYNTH_MEMORY_MAX_BITS = 8192
 endif
 
-# second attempt of a unit that did not close
-ifeq ($(FLOW_VARIANT),try2)
-  export SKIP_INCREMENTAL_REPAIR ?= 1
-endif
