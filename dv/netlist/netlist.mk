@@ -16,7 +16,7 @@ CELL_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 NETLIST_ENV = TMPDIR=/tmp CELL_LIB=$(SYN_CELL_LIB) SRAM_LIB=$(SRAM_LIB) PERIOD_PS=$(SYN_PERIOD_PS) \
   SYN_READ=$(NETLIST_SYN)/read/read.il
 NETLIST_VERILATOR := verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint \
-  -Wno-style --x-initial unique --x-assign unique -O2 --output-split 20000 -Irtl -Idv/tb \
+  -Wno-style --x-initial unique --x-assign unique -O2 -fno-gate --output-split 20000 -Irtl -Idv/tb \
   -Idv/tb/gate
 
 .PHONY: netlist-test netlist-synth netlist-xcheck netlist-smoke
