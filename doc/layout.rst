@@ -292,7 +292,87 @@ lay out flop arrays that the product never has.
 Results
 -------
 
-RESULTS
+``make pnr-report`` prints one row for each unit and flow variant that has
+finished; the figures of the table below come from it and name
+``make pnr``. A unit closes when every signal net is routed, the detailed
+router reports no DRC violation and no worst setup or hold slack at the
+slow or fast corner is negative.
+
+.. list-table:: Routed units (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells
+     - Macros
+     - Area (um2), utilization
+     - Nets routed
+     - DRC
+     - Setup slow / fast (ns)
+     - Hold slow / fast (ns)
+   * - none yet
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+
+No unit finished in the session that set up the flow. The machine was
+shared with other builds (load average 25 to 60 on 8 cores), which slowed
+every step about fourfold: pin access alone took about 40 minutes for the
+7,776 instances of ``mtm_gate_timebase``. Late in the session the detailed
+routes of ``mtm_gate_timebase`` (third iteration, 891 violations left) and
+``mtm_gate`` (pin access) were ended by a signal from outside the flow, and
+both were resumed from their global routes.
+
+.. list-table:: State at the end of global routing, from the flow's
+   metrics (``logs/.../5_1_grt.json``), not figures of ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Utilization
+     - Worst setup slack
+     - Worst hold slack
+   * - ``mtm_gate_timebase``, large
+     - 7,776, no macro
+     - 47.6%
+     - +1.779 ns
+     - +0.205 ns
+   * - ``mtm_gate``, large, port 0
+     - 25,851, 3 macros
+     - 37.8%
+     - -0.065 ns (slow, 3 endpoints, total -0.160 ns)
+     - +0.201 ns
+
+The setup miss of ``mtm_gate`` after global routing is the path from the
+input ``tx_start_i[24]`` to ``u_guard.line_q[7]`` (``mtm_gate_guard``),
+16.58 ns against 16.52 ns required at the slow corner. It starts at the
+input delay of 6.25 ns and carries four ``sg13g2_dlygate4sd3_1`` cells
+(about 2.45 ns) that hold repair put on the shared part of the input's cone,
+because other paths from the same input reach flops within the minimum input
+delay of 0.1 ns plus the clock tree's insertion delay. Without them it would
+have about 2.4 ns of setup slack. The remedies are in the RTL (registering
+``tx_start_i`` in the gate, or a shorter cone into the guard line) or in the
+budgets (a minimum input delay that includes the neighbour's clock
+insertion); the second attempt ``FLOW_VARIANT=try2`` was not run.
+
+Not run in that session: ``mtm_ingress``, ``mtm_egress``, ``mtm_regs``,
+``mtm_pool``, ``mtm_reserve`` and ``mtm_bankarray``. The detailed routes of
+``mtm_gate_timebase`` and ``mtm_gate`` were left running; their figures are
+read with ``make pnr-report`` once they finish (below).
+
+Reading the results
+~~~~~~~~~~~~~~~~~~~
+
+``make pnr-report PNR_RUNS=<folder> [UNIT=<unit>]`` prints the figures of
+every finished unit and variant, and fails naming the report it misses. A
+run started before ``syn/pnr/final_checks.tcl`` was part of the
+configuration has no ``mtm_final.rpt``; ``make pnr-final UNIT=<unit>`` runs
+the flow's final report step again with it, then prints the row.
 
 Netlist simulation
 ------------------
@@ -344,4 +424,25 @@ register, checks ``pready``, ``pslverr`` and ``prdata`` as well, and checks
 four more idle cycles. It prints ``PASS`` only when no bit was unknown, and
 the target fails otherwise.
 
-NETLIST_RESULTS
+.. list-table:: Results (``make netlist-test``, small build)
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``netlist-synth``
+     - 451,455 cells; ``mtm_bankarray`` 64,451, ``mtm_regs`` 39,725,
+       ``mtm_reserve`` 42,677 with its sub-units, ``mtm_pool`` 21,428, each
+       ``mtm_gate`` about 21,200, each ``mtm_egress`` about 9,850, each
+       ``mtm_ingress`` 3,662, ``mtm_gate_timebase`` 5,499
+   * - ``netlist-xcheck``
+     - passed: every control output bit known in each of the 204 checked
+       cycles after reset; the APB read of the ID register answered
+       ``0x4d544d01`` with ``pslverr`` 0. The Icarus build of the netlist
+       took about an hour and 3.4 GB on the loaded machine.
+   * - ``netlist-smoke``
+     - not finished: the verilation of the 451,455-cell netlist with the
+       testbench had not ended after more than an hour (4.5 GB) when it was
+       ended from outside, and a second verilation without gate
+       optimization was still running when the session closed
+
+The smoke test on the netlist is therefore not yet a measured result.
