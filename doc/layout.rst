@@ -323,10 +323,11 @@ slow or fast corner is negative.
 No unit finished in the session that set up the flow. The machine was
 shared with other builds (load average 25 to 60 on 8 cores), which slowed
 every step about fourfold: pin access alone took about 40 minutes for the
-7,776 instances of ``mtm_gate_timebase``. Late in the session the detailed
-routes of ``mtm_gate_timebase`` (third iteration, 891 violations left) and
-``mtm_gate`` (pin access) were ended by a signal from outside the flow, and
-both were resumed from their global routes.
+7,776 instances of ``mtm_gate_timebase``. Twice the detailed routes of
+``mtm_gate_timebase`` (once in its third iteration, with 891 violations
+left) and ``mtm_gate`` (in pin access) were ended from outside the flow,
+once by a signal and once with the shell that had started them, and both
+were resumed from their global routes.
 
 .. list-table:: State at the end of global routing, from the flow's
    metrics (``logs/.../5_1_grt.json``), not figures of ``make pnr``
@@ -442,7 +443,8 @@ the target fails otherwise.
    * - ``netlist-smoke``
      - not finished: the verilation of the 451,455-cell netlist with the
        testbench had not ended after more than an hour (4.5 GB) when it was
-       ended from outside, and a second verilation without gate
-       optimization was still running when the session closed
+       ended from outside the run; two later verilations without gate
+       optimization were ended the same way or were still running when the
+       session closed
 
 The smoke test on the netlist is therefore not yet a measured result.
