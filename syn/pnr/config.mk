@@ -12,6 +12,7 @@ export UNIT SIZE
 
 MTM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 MTM_PNR := $(MTM_ROOT)/syn/pnr
+PDK_ROOT ?= /opt/pdk
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 export DESIGN_NAME = $(UNIT)
