@@ -507,7 +507,11 @@ wire.
      - In every cycle with a valid gate time, F is limited to Tg(y) + R(y + 1)
        + 17 ns, so a slow time input cannot carry F ahead of the line-rate
        count. At the nominal rate the limit is not reached.
-     - Not fixed in this version.
+     - Not fixed. A build with the limit, in which F then never decided a
+       query and was dropped from the guard, made ``gate_rate`` report
+       best-effort frames in closed windows at the slowest advance of its
+       slow phase, where the testbench's wire model runs in gate time, and it
+       was withdrawn. Which wire model the limit must satisfy is open.
 
 Findings on ring segments lent to the pool
 ------------------------------------------
@@ -695,9 +699,11 @@ ideal replay, so only the hot-spot tests can settle the target.
        flops for the 16 queues.
      - low
      - Placement states the record limit once for each build (eight in the
-       product builds), and the protocol model and hot-spot documents follow
-       it.
-     - Not yet covered.
+       product builds, four in the formal build), and the hot-spot document
+       follows it. The protocol model document describes its own models,
+       which keep two records.
+     - Fixed (Placement). ``unit_reserve`` fills all eight records of a
+       queue (all_records).
    * - 43
      - Software that sizes pool segments from ``BUILD`` reads 0x00020710
        (F = 2) and ID 0x4D544D01 from both versions, so it cannot tell that a
@@ -706,7 +712,7 @@ ideal replay, so only the hot-spot tests can settle the target.
      - low
      - ``BUILD`` gains a field for the banks per pool segment (G in bits
        [31:24]).
-     - Not yet covered.
+     - Not fixed in this version, listed in the README's known issues.
    * - 44
      - The hot-spot measurement takes the pool words held as ``POOL_STATUS``
        x 1,024 and counts samples with all 32 segments held. With one-bank
@@ -716,4 +722,6 @@ ideal replay, so only the hot-spot tests can settle the target.
      - The measurement scales ``POOL_STATUS`` by PoolSegWords and compares
        it with the number of pool segments of the build. The hot-spot
        document is brought up to date with the new results.
-     - Not yet covered.
+     - The hot-spot document has the new ratios and leaves out the storage
+       figures. The testbench still scales by 1,024 words.
+       ``make hotspot`` (hotspot4, hotspot8).

@@ -11,6 +11,12 @@ Multi-port Memory, section 4.2, is that under its hot-spot traffic, at bias
 with the pool disabled. This document gives the measured loss, where it
 goes, and the loss of ideal buffers driven by the same offered traffic.
 
+The sections Results and Reading were measured on the previous allocation,
+with pool segments of two banks and four detour records per queue, and they
+are the reason for the current one. The current allocation, with pool
+segments of one bank (64 segments of 512 words) and eight detour records, is
+measured in Current allocation at the end.
+
 Workload
 --------
 
@@ -375,3 +381,95 @@ fails. With the same storage the
 word-granular pool (b, 0.364 to 0.431) and 512-word segments with the
 fixed-first policy (d, 0.392 to 0.472) meet it on every seed measured. Bias 4
 meets the target in every variant and every run.
+
+Current allocation
+------------------
+
+The reading above led to two changes. A pool segment is one bank of 512
+words, so a queue takes and gives back pool storage in half the steps, and a
+queue keeps eight detour records instead of four, so a queue that returns to
+its fixed segment at the now more frequent segment ends does not run out of
+records. The replay gave 0.462, 0.423 and 0.445 on seeds 1 to 3 of bias 8 for
+512-word segments with the threshold and eight records, against 0.517, 0.450
+and 0.481 with four records and 0.542, 0.481 and 0.518 for 1,024-word
+segments with eight records, so both changes were needed.
+
+Ratios of the current RTL over 200,000 cycles per run (the large-build
+simulator of ``make hotspot``, run with ``+verilator+seed+N``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Frames lost, pool disabled, enabled
+     - Ratio, frames (bytes)
+     - Drops with the pool, pool_full and be_full
+   * - bias 8, seed 1
+     - 27.20%, 13.02%
+     - 0.479 (0.476)
+     - 978, 31
+   * - bias 8, seed 2
+     - 25.86%, 10.66%
+     - 0.412 (0.422)
+     - 803, 18
+   * - bias 8, seed 3
+     - 26.82%, 11.70%
+     - 0.436 (0.445)
+     - 908, 0
+   * - bias 8, seed 4
+     - 26.07%, 11.46%
+     - 0.439 (0.455)
+     - 873, 5
+   * - bias 8, seed 5
+     - 26.29%, 11.41%
+     - 0.434 (0.451)
+     - 881, 0
+   * - bias 8, seed 100 (``hotspot8``)
+     - 26.89%, 11.81%
+     - 0.439 (0.449)
+     - 853, 63
+   * - bias 4, seed 1
+     - 19.01%, 6.13%
+     - 0.322 (0.334)
+     - 475, 0
+   * - bias 4, seed 2
+     - 17.83%, 5.04%
+     - 0.283 (0.287)
+     - 388, 0
+   * - bias 4, seed 3
+     - 18.08%, 5.35%
+     - 0.296 (0.295)
+     - 415, 0
+   * - bias 4, seed 4
+     - 18.59%, 5.95%
+     - 0.320 (0.329)
+     - 455, 1
+   * - bias 4, seed 5
+     - 18.33%, 6.09%
+     - 0.332 (0.335)
+     - 470, 0
+   * - bias 4, seed 99 (``hotspot4``)
+     - 18.35%, 4.84%
+     - 0.264 (0.264)
+     - 372, 1
+
+No frame was dropped as staging_full in any of these runs, so the writers of
+a queue's one-bank segment kept up with the hot traffic. The target holds on
+every seed at both biases, by frames and by bytes.
+
+The storage figures that the test prints at the drops scale
+``POOL_STATUS.IN_USE`` by the fixed segment's 1,024 words and compare it with
+the segment count of the previous allocation (design review finding 44), so
+they are not given here for the current allocation.
+
+Policies tried
+^^^^^^^^^^^^^^
+
+Three policy settings were also built and measured on the previous
+allocation, over 80,000 cycles on seed 1 of bias 8, and were not adopted: a
+best-effort frame that finds no room waits up to a programmable time in its
+staging RAM (ratio 0.508 with 256 cycles, 0.462 with 1,024 cycles, the
+latter only because head-of-line blocking raised the loss without the pool),
+a per-queue limit on pool segments (0.499, 0.461 and 0.511 with limits of 6,
+8 and 12, not monotonic) and a share of the free pool (0.513 and 0.585). The
+same run gave 0.510 without them. None of them is in the product.
