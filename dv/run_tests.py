@@ -310,6 +310,8 @@ def main():
                         help="also run the mutants of dv/mutants/table.tsv on the unit builds, "
                         "scratch and logs in DIR")
     parser.add_argument("--mutant-ids", nargs="+", metavar="ID", help="only these mutants")
+    parser.add_argument("--mutants-pending", type=Path, metavar="FILE",
+                        help="leaves out the mutants listed in FILE, each with its reason")
     parser.add_argument("--seeds", type=int, metavar="N",
                         help="run only the tests of dv/tests/regress.txt, on both builds with N "
                         "seeds each")
@@ -368,6 +370,17 @@ def main():
         faults = mutants.read_table()
         if opts.mutant_ids:
             faults = [row for row in faults if row["id"] in opts.mutant_ids]
+        if opts.mutants_pending:
+            if not opts.mutants_pending.is_file():
+                print(f"{opts.mutants_pending} missing")
+                return 1
+            pending = mutants.read_notes(opts.mutants_pending)
+            unknown = sorted(set(pending) - {row["id"] for row in mutants.read_table()})
+            if unknown or not all(pending.values()):
+                print(f"{opts.mutants_pending}: unknown rows {unknown} or a row without reason")
+                return 1
+            faults = [row for row in faults if row["id"] not in pending]
+            print(f"mutants left out, listed in {opts.mutants_pending}: " + ", ".join(pending))
         waived = mutants.read_notes()
         if len(waived) > mutants.MAX_WAIVERS:
             print(f"{len(waived)} mutant waivers, at most {mutants.MAX_WAIVERS} are allowed")

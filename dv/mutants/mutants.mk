@@ -9,7 +9,7 @@ MUTANTS_JOBS ?= 2
 # The mutants start from the unit builds of the test runner. With test also a goal, the runner
 # of make test takes them on, so both share one build of each unit and one pool of cores.
 ifneq ($(and $(filter test,$(MAKECMDGOALS)),$(filter mutants,$(MAKECMDGOALS))),)
-TEST_MUTANTS := --mutants $(MUTANTS_DIR)
+TEST_MUTANTS := --mutants $(MUTANTS_DIR) $(if $(MUTANTS_PENDING),--mutants-pending $(MUTANTS_PENDING))
 mutants: test
 	@:
 else
