@@ -320,7 +320,7 @@ slow or fast corner is negative.
      -
      -
 
-No unit finished in the session that set up the flow. The machine was
+No unit has finished yet. The machine was
 shared with other builds (load average 25 to 60 on 8 cores), which slowed
 every step about fourfold: pin access alone took about 40 minutes for the
 7,776 instances of ``mtm_gate_timebase``. Twice the detailed routes of
@@ -361,9 +361,9 @@ have about 2.4 ns of setup slack. The remedies are in the RTL (registering
 budgets (a minimum input delay that includes the neighbour's clock
 insertion); the second attempt ``FLOW_VARIANT=try2`` was not run.
 
-Not run in that session: ``mtm_ingress``, ``mtm_egress``, ``mtm_regs``,
+Not run yet: ``mtm_ingress``, ``mtm_egress``, ``mtm_regs``,
 ``mtm_pool``, ``mtm_reserve`` and ``mtm_bankarray``. The detailed routes of
-``mtm_gate_timebase`` and ``mtm_gate`` were left running; their figures are
+``mtm_gate_timebase`` and ``mtm_gate`` were stopped unfinished; their figures are
 read with ``make pnr-report`` once they finish (below).
 
 Reading the results
@@ -444,7 +444,6 @@ the target fails otherwise.
      - not finished: the verilation of the 451,455-cell netlist with the
        testbench had not ended after more than an hour (4.5 GB) when it was
        ended from outside the run; two later verilations without gate
-       optimization were ended the same way or were still running when the
-       session closed
+       optimization were ended the same way
 
 The smoke test on the netlist is therefore not yet a measured result.
