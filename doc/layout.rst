@@ -363,8 +363,8 @@ insertion); the second attempt ``FLOW_VARIANT=try2`` was not run.
 
 Not run yet: ``mtm_ingress``, ``mtm_egress``, ``mtm_regs``,
 ``mtm_pool``, ``mtm_reserve`` and ``mtm_bankarray``. The detailed routes of
-``mtm_gate_timebase`` and ``mtm_gate`` were stopped unfinished; their figures are
-read with ``make pnr-report`` once they finish (below).
+``mtm_gate_timebase`` and ``mtm_gate`` were stopped unfinished; the figures of a
+finished run are read with ``make pnr-report`` (below).
 
 Reading the results
 ~~~~~~~~~~~~~~~~~~~
