@@ -11,10 +11,10 @@ module mtm_cover_gate_exec
     input logic       event_due_i,
     input logic       take_handover_i,
     input gate_slot_t upcoming_i,
-    input gate_slot_t cur_i,
+    input gate_cur_t  cur_i,
     input gate_slot_t next_i,
     input gate_slot_t handover_i,
-    input gate_slot_t resolve_cur_i
+    input gate_slot_t resolve_next_i
 );
 
   logic forward;
@@ -42,11 +42,12 @@ module mtm_cover_gate_exec
   assign handover_pending = lead_valid && take_handover_i && (handover_i.start > lead_ns) &&
       (handover_i.start <= tb_i.prev_ns);
 
-  // a resolved step lands in another cycle of the list
-  assign later_cycle = load_i && cur_i.valid && resolve_cur_i.valid &&
-      (resolve_cur_i.list == cur_i.list) && (resolve_cur_i.cycle_start > cur_i.cycle_start);
-  assign earlier_cycle = load_i && cur_i.valid && resolve_cur_i.valid &&
-      (resolve_cur_i.list == cur_i.list) && (resolve_cur_i.cycle_start < cur_i.cycle_start);
+  // A resolved step lands in another cycle of the list, told by the cycle of the successor it
+  // replaces.
+  assign later_cycle = load_i && next_i.valid && resolve_next_i.valid &&
+      (resolve_next_i.list == next_i.list) && (resolve_next_i.cycle_start > next_i.cycle_start);
+  assign earlier_cycle = load_i && next_i.valid && resolve_next_i.valid &&
+      (resolve_next_i.list == next_i.list) && (resolve_next_i.cycle_start < next_i.cycle_start);
 
   // events
   `MTM_COVER(gate_event_entry, event_due_i && !take_handover_i && upcoming_i.index != '0)
@@ -78,5 +79,5 @@ bind mtm_gate_exec mtm_cover_gate_exec u_cover (
     .cur_i          (cur_q),
     .next_i         (next_q),
     .handover_i     (handover_i),
-    .resolve_cur_i  (resolve_cur_i)
+    .resolve_next_i (resolve_next_i)
 );
