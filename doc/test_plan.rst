@@ -495,6 +495,96 @@ line is covered when a block or branch arm that spans it was entered, as
 out. The RAM wrappers form their own unit (sram), and the package functions
 form the unit pkg.
 
+Figures
+^^^^^^^
+
+The unit testbenches alone, run with ``python3 dv/run_tests.py --coverage
+--only '^unit_' --jobs 3`` and merged with ``dv/coverage/report.py``, reach the
+figures below. The unit top is the reset synchronizer, which ``unit_regs``
+contains. ``mtm_top`` itself is left to the top-level tests, so this partial
+run fails the report on that file, and on the cover points that only the
+top-level tests reach (the counter increments, reset under traffic and
+``release_beside_next_write``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branch arms
+   * - bankarray
+     - 37 of 37 (100.0%)
+     - 4 of 4 (100.0%)
+   * - egress
+     - 636 of 653 (97.4%)
+     - 169 of 172 (98.3%)
+   * - gate
+     - 614 of 627 (97.9%)
+     - 167 of 172 (97.1%)
+   * - ingress
+     - 367 of 369 (99.5%)
+     - 98 of 100 (98.0%)
+   * - pool
+     - 135 of 135 (100.0%)
+     - 44 of 44 (100.0%)
+   * - regs
+     - 156 of 156 (100.0%)
+     - 30 of 30 (100.0%)
+   * - reserve
+     - 540 of 542 (99.6%)
+     - 123 of 124 (99.2%)
+   * - sram
+     - 10 of 10 (100.0%)
+     - 8 of 8 (100.0%)
+   * - top (reset synchronizer)
+     - 5 of 5 (100.0%)
+     - 2 of 2 (100.0%)
+   * - total
+     - 2500 of 2534 (98.7%)
+     - 645 of 656 (98.3%)
+
+The lines and arms left are the clamps of the guard band's room and line
+counts (``mtm_gate_guard``), reads of the active list's registers
+(``mtm_gate``), the 1- to 3-byte tails of ``last_keep`` and the pool cases of
+the egress package functions, the same-cycle rank of a reference in
+``mtm_reserve_age``, and single arms of ``mtm_egress``, ``mtm_egress_reader``,
+``mtm_ingress`` and ``mtm_ingress_staging``. Of the unit-level cover points
+only ``gate_step_forward_window_handover`` is not reached.
+
+Cost
+^^^^
+
+Counting makes the unit builds and runs dearer. The same unit tests were run
+once with ``--coverage`` and once without (``python3 dv/run_tests.py --only
+'^unit_' --jobs 3``), and the runner's CPU seconds compare as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit tests
+     - Plain
+     - Coverage
+     - Ratio
+   * - builds (verilate, compile, sequences, link)
+     - 887 s
+     - 1,275 s
+     - 1.44
+   * - runs
+     - 642 s
+     - 770 s
+     - 1.20
+   * - total
+     - 1,529 s
+     - 2,045 s
+     - 1.34
+
+The two runs were made on a shared, heavily loaded machine, so the ratios
+are approximate. The top-level builds and runs were not measured against
+plain ones. Applied to the 8,503 CPU seconds of the last measured CI test
+run with its mutants, the unit ratio gives about 11,400 CPU seconds for
+``make test coverage mutants``, about 95 minutes on 2 cores, which together
+with ``make formal`` does not fit in the 120 minutes of a CI run.
+
 Exclusions
 ^^^^^^^^^^
 
