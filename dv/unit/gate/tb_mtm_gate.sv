@@ -732,10 +732,6 @@ module tb_mtm_gate;
         end
         w = start + wire_of(int'(tx.len_bytes));
       end
-      // F is held to the line-rate count
-      if (w > gate_ns(k) + LineFloor + line8_at[k+1] / 8) begin
-        w = gate_ns(k) + LineFloor + line8_at[k+1] / 8;
-      end
       wire_at[k+1] = w;
     end else begin
       wire_at[k+1] = 0;
