@@ -11,7 +11,7 @@ module mtm_cover_gate_exec
     input logic       event_due_i,
     input logic       take_handover_i,
     input gate_slot_t upcoming_i,
-    input gate_cur_t  cur_i,
+    input logic       cur_valid_i,
     input gate_slot_t next_i,
     input gate_slot_t handover_i,
     input gate_slot_t resolve_next_i
@@ -28,8 +28,8 @@ module mtm_cover_gate_exec
   logic earlier_cycle;
 
   // step direction at the time input, with a list in force
-  assign forward = tb_i.step && cur_i.valid && (tb_i.in_ns > tb_i.prev_ns);
-  assign backward = tb_i.step && cur_i.valid && (tb_i.in_ns < tb_i.prev_ns);
+  assign forward = tb_i.step && cur_valid_i && (tb_i.in_ns > tb_i.prev_ns);
+  assign backward = tb_i.step && cur_valid_i && (tb_i.in_ns < tb_i.prev_ns);
 
   // An event is inside the delay window when the time input has passed it and the executor,
   // which runs GateLead cycles ahead of the gate, has not reached it yet.
@@ -76,7 +76,7 @@ bind mtm_gate_exec mtm_cover_gate_exec u_cover (
     .event_due_i    (event_due),
     .take_handover_i(take_handover),
     .upcoming_i     (upcoming),
-    .cur_i          (cur_q),
+    .cur_valid_i    (cur_q.valid),
     .next_i         (next_q),
     .handover_i     (handover_i),
     .resolve_next_i (resolve_next_i)

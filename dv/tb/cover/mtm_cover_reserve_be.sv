@@ -70,7 +70,7 @@ bind mtm_reserve_be mtm_cover_reserve_be u_cover (
     .detour_i       (detour),
     .continue_pool_i(continue_pool),
     .return_fixed_i (return_fixed),
-    .target_full_i  (target_records == ($bits(target_records))'(MaxDetours)),
+    .target_full_i  (target_full),
     .target_above_i (target_above),
     .need_i         (int'(need)),
     .target_free_i  (int'(target_free)),
