@@ -501,8 +501,8 @@ Figures
 The unit testbenches alone, run with ``python3 dv/run_tests.py --coverage
 --only '^unit_' --jobs 3`` and merged with ``dv/coverage/report.py``, reach the
 figures below. They were measured on the version with two-bank pool segments
-and four detour records, before the gate executor kept its entry in force in
-its own type. The top-level tests and ``make coverage`` as a whole have not
+and four detour records, before one-bank segments and eight detour records
+were merged. The top-level tests and ``make coverage`` as a whole have not
 been run to the end, so no figure of the whole suite is given. The unit top is the reset synchronizer, which ``unit_regs``
 contains. ``mtm_top`` itself is left to the top-level tests, so this partial
 run fails the report on that file, and on the cover points that only the
