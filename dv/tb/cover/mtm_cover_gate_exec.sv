@@ -11,10 +11,10 @@ module mtm_cover_gate_exec
     input logic       event_due_i,
     input logic       take_handover_i,
     input gate_slot_t upcoming_i,
-    input gate_slot_t cur_i,
+    input logic       cur_valid_i,
     input gate_slot_t next_i,
     input gate_slot_t handover_i,
-    input gate_slot_t resolve_cur_i
+    input gate_slot_t resolve_next_i
 );
 
   logic forward;
@@ -28,8 +28,8 @@ module mtm_cover_gate_exec
   logic earlier_cycle;
 
   // step direction at the time input, with a list in force
-  assign forward = tb_i.step && cur_i.valid && (tb_i.in_ns > tb_i.prev_ns);
-  assign backward = tb_i.step && cur_i.valid && (tb_i.in_ns < tb_i.prev_ns);
+  assign forward = tb_i.step && cur_valid_i && (tb_i.in_ns > tb_i.prev_ns);
+  assign backward = tb_i.step && cur_valid_i && (tb_i.in_ns < tb_i.prev_ns);
 
   // An event is inside the delay window when the time input has passed it and the executor,
   // which runs GateLead cycles ahead of the gate, has not reached it yet.
@@ -42,11 +42,12 @@ module mtm_cover_gate_exec
   assign handover_pending = lead_valid && take_handover_i && (handover_i.start > lead_ns) &&
       (handover_i.start <= tb_i.prev_ns);
 
-  // a resolved step lands in another cycle of the list
-  assign later_cycle = load_i && cur_i.valid && resolve_cur_i.valid &&
-      (resolve_cur_i.list == cur_i.list) && (resolve_cur_i.cycle_start > cur_i.cycle_start);
-  assign earlier_cycle = load_i && cur_i.valid && resolve_cur_i.valid &&
-      (resolve_cur_i.list == cur_i.list) && (resolve_cur_i.cycle_start < cur_i.cycle_start);
+  // A resolved step lands in another cycle of the list, told by the cycle of the successor it
+  // replaces.
+  assign later_cycle = load_i && next_i.valid && resolve_next_i.valid &&
+      (resolve_next_i.list == next_i.list) && (resolve_next_i.cycle_start > next_i.cycle_start);
+  assign earlier_cycle = load_i && next_i.valid && resolve_next_i.valid &&
+      (resolve_next_i.list == next_i.list) && (resolve_next_i.cycle_start < next_i.cycle_start);
 
   // events
   `MTM_COVER(gate_event_entry, event_due_i && !take_handover_i && upcoming_i.index != '0)
@@ -75,8 +76,8 @@ bind mtm_gate_exec mtm_cover_gate_exec u_cover (
     .event_due_i    (event_due),
     .take_handover_i(take_handover),
     .upcoming_i     (upcoming),
-    .cur_i          (cur_q),
+    .cur_valid_i    (cur_q.valid),
     .next_i         (next_q),
     .handover_i     (handover_i),
-    .resolve_cur_i  (resolve_cur_i)
+    .resolve_next_i (resolve_next_i)
 );
