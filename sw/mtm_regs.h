@@ -25,7 +25,7 @@
 #define MTM_POOL_CFG_THRESHOLD_SHIFT 0u
 #define MTM_POOL_CFG_ENABLE       0x00010000u
 #define MTM_POOL_STATUS           0x0014u
-#define MTM_POOL_STATUS_IN_USE_MASK 0x0000003Fu
+#define MTM_POOL_STATUS_IN_USE_MASK 0x0000007Fu
 #define MTM_POOL_STATUS_IN_USE_SHIFT 0u
 
 /* multicast ring, a size write waits for the reservation pipeline */
@@ -46,7 +46,7 @@
 
 /* watermarks, any write restarts */
 #define MTM_POOL_WATERMARK        0x0018u
-#define MTM_POOL_WATERMARK_IN_USE_MASK 0x0000003Fu
+#define MTM_POOL_WATERMARK_IN_USE_MASK 0x0000007Fu
 #define MTM_POOL_WATERMARK_IN_USE_SHIFT 0u
 #define MTM_RING_WATERMARK        0x0024u
 #define MTM_RING_WATERMARK_WORDS_MASK 0x00003FFFu
