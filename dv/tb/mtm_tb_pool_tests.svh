@@ -105,26 +105,37 @@
     wait_cycles(1000);
   endtask
 
-  // Every queue outside skip takes pool segments, two each and three for the first extra ones,
-  // with its egress held. Holders are dropped from the top while they would need more than the
-  // segments asked for. Each holder is fed by the next port up. A holder sends 17 + 2 x 382
-  // words into its fixed segment, then 382-word frames that detour above the threshold and go on
-  // into new segments at each segment end. Frames that take a segment are spaced 160 cycles
-  // apart so that their decision windows never meet.
+  // Every queue outside skip takes pool segments with its egress held, at least two each and the
+  // first ones one more where the segments asked for do not share out evenly. Holders are dropped
+  // from the top while they would need more than the segments asked for. Each holder is fed by
+  // the next port up. A holder sends 17 + 2 x 382 words into its fixed segment, then 382-word
+  // frames. The first detours above the threshold (781 of 1024), and every later one that crosses
+  // a segment end takes a new segment, because U/C is at least 1545/2048 before each of them.
+  // After n frames in the pool a holder therefore holds ceil(382n / PoolSegWords) segments.
+  // Frames that take a segment are spaced 160 cycles apart so that their decision windows never
+  // meet.
   int fill_holders[$];
+  int fill_counts[$];
+
+  function automatic int fill_segments(int frames);
+    return (frames * 382 + PoolSegmentWords - 1) / PoolSegmentWords;
+  endfunction
 
   task automatic fill_pool(portmap_t skip, int segments, ref mtm_frame held[$]);
     int holders[$];
-    int extra;
+    int counts[$];
+    int steps;
+    int outcome;
     mtm_frame step[$];
     mtm_frame frame;
 
     for (int q = 0; q < NumPorts; q++) if (!skip[q]) holders.push_back(q);
     while (2 * holders.size() > segments) void'(holders.pop_back());
+    if (holders.size() == 0) $fatal(1, "fill_pool: %0d segments and no holder", segments);
+    foreach (holders[i])
+      counts.push_back(segments / holders.size() + ((i < segments % holders.size()) ? 1 : 0));
     fill_holders = holders;
-    extra = segments - 2 * holders.size();
-    if (extra < 0 || extra > holders.size())
-      $fatal(1, "fill_pool: %0d segments for %0d holders", segments, holders.size());
+    fill_counts = counts;
 
     // fixed segments
     foreach (holders[i]) begin
@@ -138,56 +149,23 @@
     foreach (step[i]) expect_outcome(step[i], PlaceFixed);
     step.delete();
 
-    // detours, one at a time
-    foreach (holders[i]) begin
-      frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
-      step.push_back(frame);
-      held.push_back(frame);
-      wait_cycles(160);
-    end
-    settle(step);
-    foreach (step[i]) expect_outcome(step[i], PlaceDetour);
-    step.delete();
-    foreach (holders[i]) begin
-      frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
-      step.push_back(frame);
-      held.push_back(frame);
-    end
-    settle(step);
-    foreach (step[i]) expect_outcome(step[i], PlaceSegment);
-    step.delete();
-
-    // second segments, one at a time
-    foreach (holders[i]) begin
-      frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
-      step.push_back(frame);
-      held.push_back(frame);
-      wait_cycles(160);
-    end
-    settle(step);
-    foreach (step[i]) expect_outcome(step[i], PlaceContinue);
-    step.delete();
-    if (extra == 0) return;
-
-    // third segments
-    for (int i = 0; i < extra; i++) begin
-      for (int k = 0; k < 2; k++) begin
+    // pool frames, one step at a time
+    steps = 0;
+    while (fill_segments(steps) < counts[0]) steps++;
+    for (int n = 1; n <= steps; n++) begin
+      outcome = (n == 1) ? PlaceDetour :
+                (fill_segments(n) > fill_segments(n - 1)) ? PlaceContinue : PlaceSegment;
+      foreach (holders[i]) begin
+        if (fill_segments(n - 1) >= counts[i]) continue;
         frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
         step.push_back(frame);
         held.push_back(frame);
+        if (outcome != PlaceSegment) wait_cycles(160);
       end
+      settle(step);
+      foreach (step[i]) expect_outcome(step[i], outcome);
+      step.delete();
     end
-    settle(step);
-    foreach (step[i]) expect_outcome(step[i], PlaceSegment);
-    step.delete();
-    for (int i = 0; i < extra; i++) begin
-      frame = send_words((holders[i] + 1) % NumPorts, holders[i], 382);
-      step.push_back(frame);
-      held.push_back(frame);
-      wait_cycles(160);
-    end
-    settle(step);
-    foreach (step[i]) expect_outcome(step[i], PlaceContinue);
   endtask
 
   task automatic expect_pool_status(int value);
@@ -306,12 +284,13 @@
     int outcomes[6];
 
     queue = 3;
-    sizes = '{17, 382, 297, 382, 382, 382};
+    sizes = '{17, 382, 297, 382, 100, 282};
     outcomes = '{PlaceFixed, PlaceFixed, PlaceFixed, PlaceDetour, PlaceSegment, PlaceReturn};
     egress_enable('0);
 
-    // 696 fixed words, a detour of 764 words, and a frame that returns 122 words to the fixed
-    // segment while the pool is disabled
+    // 696 fixed words, 382 words that do not fit in the 328 left, 100 more in the segment, and a
+    // frame that puts 30 words in the segment and returns 252 to the fixed segment while the pool
+    // is disabled
     for (int i = 0; i < 5; i++) first.push_back(send_words(0, queue, sizes[i]));
     settle(first);
     pool_config(0, 717);
@@ -331,7 +310,10 @@
     wait_sent(first[3]);
     wait_cycles(200);
 
-    // 886 fixed words unread, 138 free, 1528 words of 2048 in use
+    // The fixed words before the return count 696 are released, so 772 are free. Two frames fit
+    // there (U 382 and 764, not above the 1075.5 of C = 1536) and leave 1016 fixed words unread,
+    // 8 free and 1146 words of 1536 in use. A full frame fits the capacity but not the fixed free
+    // words, and the queue is above its threshold with a free detour record.
     for (int i = 0; i < 2; i++) fixed_after.push_back(send_words(0, queue, 382));
     settle(fixed_after);
     foreach (fixed_after[i]) expect_outcome(fixed_after[i], PlaceFixed);
@@ -339,12 +321,13 @@
     env.model.directive[dropped.id] = MustSkip;
     expect_outcome(dropped, DropPoolFull);
 
-    // the last holder drains, its two segments come free
+    // the last holder drains and gives its segments back at the idle return
     holder = fill_holders[fill_holders.size()-1];
     egress_enable(port_bit(holder));
     foreach (held[i]) if (port_index(held[i].dest) == holder) wait_sent(held[i]);
     wait_cycles(500);
     egress_enable('0);
+    expect_pool_status(pool_segs_free() - fill_counts[fill_counts.size()-1]);
     placed = send_words(0, queue, 382);
     expect_outcome(placed, PlaceDetour);
 
@@ -354,9 +337,9 @@
   endtask
 
   // Murphi counterexample C3 on full segments: A takes 768 fixed words, B detours and fills the
-  // pool segment but its last word, A is read, C starts on that last word and returns across the
-  // end of the fixed segment, B is read, C2 fills the fixed segment further, and D arrives with
-  // C and C2 unread. Two ports take turns.
+  // pool segment but its last word (382 + 100 + 29 of 512), A is read, C starts on that last word
+  // and returns across the end of the fixed segment, B is read but its last frame, C2 fills the
+  // fixed segment further, and D arrives with C and C2 unread. Two ports take turns.
   task automatic test_pool_c3();
     int queue;
     int sizes[6];
@@ -365,7 +348,7 @@
     mtm_frame frame;
 
     queue = 4;
-    sizes = '{17, 382, 369, 382, 382, 259};
+    sizes = '{17, 382, 369, 382, 100, 29};
     outcomes = '{PlaceFixed, PlaceFixed, PlaceFixed, PlaceDetour, PlaceSegment, PlaceSegment};
     egress_enable('0);
     foreach (sizes[i]) begin
@@ -374,7 +357,8 @@
       frames.push_back(frame);
     end
 
-    // A is read
+    // A is read, 1024 fixed words free, U = 511 not above the 1075.5 of C = 1536: 1 word in the
+    // segment and 381 at fixed offsets 768 to 1023 and 0 to 124
     egress_enable(port_bit(queue));
     wait_started(frames[2]);
     egress_enable('0);
@@ -384,7 +368,8 @@
     expect_outcome(frame, PlaceReturn);
     frames.push_back(frame);
 
-    // B but its last frame is read
+    // B but its last frame is read, the fixed words before the return count 768 are released,
+    // 643 free and U = 411
     egress_enable(port_bit(queue));
     wait_started(frames[4]);
     egress_enable('0);
@@ -394,7 +379,8 @@
     expect_outcome(frame, PlaceFixed);
     frames.push_back(frame);
 
-    // 261 fixed words free, the capacity has 1025
+    // 261 fixed words free and U = 793 of C = 1536. D fits the capacity and the queue is below its
+    // threshold, but D does not fit the fixed free words, so it detours.
     frame = send_words(1, queue, 382);
     expect_outcome(frame, PlaceDetour);
 
@@ -403,10 +389,10 @@
     expect_counter(1'b0, 1, CntPoolFull, 0);
   endtask
 
-  // Murphi counterexample C5. A queue cannot take two segments in consecutive requests with
-  // 1024-word segments and 382-word frames, so every port ends a frame in the same cycle and each
-  // request takes a new segment in the next cycle: even queues detour from a full fixed segment,
-  // odd queues cross the end of their pool segment.
+  // Murphi counterexample C5 across queues. Every port ends a frame in the same cycle and each
+  // request takes a new segment in the next cycle: even queues detour from a fixed segment with
+  // 781 words (above the threshold), odd queues cross the end of their pool segment. An odd queue
+  // stands at word 382 of its segment, so 252 words go on, more than its 243 fixed free words.
   task automatic test_pool_c5();
     mtm_frame frames[$];
     mtm_frame last[NumPorts];
@@ -424,10 +410,6 @@
     end
     settle(frames);
     foreach (frames[i]) expect_outcome(frames[i], PlaceDetour);
-    frames.delete();
-    for (int q = 1; q < NumPorts; q += 2) frames.push_back(send_words((q + 1) % NumPorts, q, 382));
-    settle(frames);
-    foreach (frames[i]) expect_outcome(frames[i], PlaceSegment);
 
     // every staging RAM completes a frame in the same cycle
     for (int q = 0; q < NumPorts; q++) begin
@@ -569,6 +551,8 @@
     mtm_frame frames[$];
     mtm_frame a[5];
     mtm_frame b[3];
+    int a_words[5] = '{17, 100, 382, 382, 100};
+    int b_words[3] = '{17, 100, 382};
     mtm_frame crossing;
     longint start;
 
@@ -577,19 +561,22 @@
     rounds = 10;
     void'($value$plusargs("rounds=%d", rounds));
 
-    // with threshold 0 every frame after the first one of a queue goes to the pool
+    // With threshold 0 every frame after the first one of a queue goes to the pool. The first
+    // queue detours with 100 words, adds 382 in the segment and crosses its end with the next 382
+    // (352 words on), then adds 100. The second queue stands at word 482 of its segment, so its
+    // crossing frame takes a new segment whether or not the released one is free yet.
     pool_config(1, 0);
     for (int round = 0; round < rounds; round++) begin
       offset = -460 + round * 560 / (rounds - 1);
       egress_enable('0);
       frames.delete();
       foreach (a[i]) begin
-        a[i] = send_words(2, first, (i == 0) ? 17 : 382);
+        a[i] = send_words(2, first, a_words[i]);
         frames.push_back(a[i]);
       end
       wait_cycles(1000);
       foreach (b[i]) begin
-        b[i] = send_words(5, second, (i == 0) ? 17 : 382);
+        b[i] = send_words(5, second, b_words[i]);
         frames.push_back(b[i]);
       end
       settle(frames);
@@ -627,11 +614,12 @@
 
     queue = 1;
 
-    // a one-frame detour, then a detour that ends exactly at the end of its segment
+    // a one-frame detour from 781 fixed words, then a detour that ends exactly at the end of its
+    // segment (382 + 130 words)
     for (int round = 0; round < 2; round++) begin
       egress_enable(~port_bit(queue));
       frames.delete();
-      sizes = (round == 0) ? '{17, 382, 382, 382} : '{17, 382, 382, 382, 382, 260};
+      sizes = (round == 0) ? '{17, 382, 382, 382} : '{17, 382, 382, 382, 130};
       foreach (sizes[i]) frames.push_back(send_words(2, queue, sizes[i]));
       settle(frames);
       foreach (frames[i])
@@ -647,7 +635,8 @@
     fill_pool(port_bit(queue), pool_segs_free(), held);
     expect_pool_status(pool_segs_free());
 
-    // its fixed segment is whole again
+    // its fixed segment is whole again, and the last frame finds the queue above the threshold
+    // (764 words) but no segment free, so it takes 250 of the 260 fixed words left
     frames.delete();
     sizes = '{382, 382, 250};
     foreach (sizes[i]) begin
@@ -682,7 +671,7 @@
         reg_read(counter_addr(1'b0, p, CntFrameIn), data);
         sample.frame_in = int'(data);
         reg_read(RegPoolStatus, data);
-        sample.in_use = int'(data[5:0]);
+        sample.in_use = int'(data & PoolCountMask);
         sample.returned = env.now;
         drop_samples[p].push_back(sample);
       end
@@ -841,7 +830,7 @@
             stored[g.dst] += (g.in_len + WordBytes - 1) / WordBytes + 1;
         end
         measured[c]++;
-        held_sum[c] += longint'(sample.in_use) * SegWords;
+        held_sum[c] += longint'(sample.in_use) * PoolSegmentWords;
         if (sample.in_use == PoolSegs) exhausted[c]++;
         foreach (stored[q]) begin
           stored_sum[c] += stored[q];

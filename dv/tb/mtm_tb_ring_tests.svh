@@ -856,7 +856,7 @@
     other = 5;
     src_uni = 1;
     src_mc = 6;
-    sizes = '{17, 382, 297, 382, 382, 259};
+    sizes = '{17, 382, 297, 382, 100, 29};
     outcomes = '{PlaceFixed, PlaceFixed, PlaceFixed, PlaceDetour, PlaceSegment, PlaceSegment};
     env.model.no_loss = 1;
     total = 0;
@@ -872,13 +872,15 @@
     wait_decided_total(total);
     expect_pool_status(1);
 
-    // the MAC takes frames up to the second one in the pool segment
+    // 696 fixed words, then 382 + 100 + 29 words in the pool segment, up to its word 510. The
+    // MAC takes frames up to the second one in the pool segment, so 29 words are in use and the
+    // fixed words before the return count 696 are released.
     egress_enable('1);
     wait_sent(frames[4]);
     stall_egress(port_bit(queue));
     wait_cycles(200);
 
-    // reference at word 1023 of the segment, then one that returns to the fixed segment
+    // reference at word 511 of the segment, then one that returns to fixed offset 696
     for (int k = 0; k < 2; k++) begin
       env.model.round_now++;
       mc_must_deliver(send(src_mc, port_bit(queue) | port_bit(other), 1'b0, 0, 100 + 20 * k));
@@ -886,14 +888,15 @@
       wait_decided_total(total);
     end
 
-    // below the threshold with 1023 fixed words free: placed in the fixed segment
+    // below the threshold (U = 31) with 1023 fixed words free: placed in the fixed segment
     env.model.round_now++;
     frames.push_back(send_words(src_uni, queue, 382));
     total++;
     wait_decided_total(total);
     expect_pool_status(1);
 
-    // above a threshold of 0: a second segment, a reference in it and a frame after it
+    // above a threshold of 0 with one of eight detour records in use: a second segment for 51
+    // words, a reference in it and 26 words after it
     pool_config(1, 0);
     env.model.round_now++;
     frames.push_back(send_words(src_uni, queue, 200));
