@@ -132,7 +132,7 @@ these changes and were not measured again in full.
 | best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | none in 18,977 frames, 9,308 of them judged at the covered rate because this time base runs up to 4% fast (earlier version) | `make test` (gate_schedule) |
 | the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,264 frames (4,602 fast, 4,471 slow, 3,751 wandering, 440 drain); none in 5,804 on the small build (earlier version) | `make test` (gate_rate, gate_rate.small) |
 | uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 6,942 of 6,942 frames delivered in 209,235 cycles, at most 47 of 64 pool segments held, on the allocation of this version before the registered frontier was merged | `make test` (uniform90) |
-| the same on the small build | no loss | 3,451 of 3,451 frames delivered in 205,888 cycles (earlier version, two-bank segments) | `make test` (uniform90.small) |
+| the same on the small build | no loss | 3,496 of 3,496 frames delivered in 209,184 cycles, at most 24 of 32 pool segments held | `make test` (uniform90.small) |
 | hot-spot load, bias 8, hot output rotating every 5,000 cycles, 200,000 cycles per run, loss with the pool against loss without | at most 0.5 on every seed | 0.479, 0.412, 0.436, 0.439 and 0.434 of frames on seeds 1 to 5 (0.476, 0.422, 0.445, 0.455, 0.451 of bytes), 0.439 (0.449) on the test's own seed 100 | `make hotspot BIAS=8 SEEDS=5`, `make test` (hotspot8) |
 | the same with bias 4 | at most 0.5 on every seed | 0.322, 0.283, 0.296, 0.320 and 0.332 of frames on seeds 1 to 5 (0.334, 0.287, 0.295, 0.329, 0.335 of bytes), 0.264 (0.264) on the test's own seed 99 | `make hotspot BIAS=4 SEEDS=5`, `make test` (hotspot4) |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) (earlier version) | `make test` (ring_broadcast, ring_broadcast_half) |
@@ -147,14 +147,13 @@ these changes and were not measured again in full.
 
 ## Known issues
 
-- The directed pool tests pool_c3, pool_c5, pool_c5.ring, pool_c6,
-  pool_release, pool_idle, pool_idle.ring, pool_room, pool_room.ring and
-  ring_detour fail on the large build (listed in
-  `dv/tests/known_failures.txt` with their small-build rows, which were not
-  run). Their own hand calculations, and the set-up of pool_c6, were derived
-  for pool segments of 1,024 words. The reference model and the RTL agree on
-  the one-bank placement in these runs, and the hand calculations have not
-  been derived again.
+- ring_lend fails on both builds (listed in `dv/tests/known_failures.txt`).
+  Its hand calculation expects the first queue that holds pool segments to
+  place two more 382-word frames in its last segment and then cross into a
+  lent segment, which holds only for segments of 1,024 words. With 512-word
+  segments the first of these frames already crosses the segment end, and the
+  reference model and the RTL place it by the Placement rules. The test has
+  not been derived again for one-bank segments.
 - `make coverage` and `make formal` are not in CI in this version. The
   coverage of the whole suite has not been measured (the unit testbenches
   alone reach 98.7% of lines and 98.3% of branch arms on the version before
@@ -235,8 +234,7 @@ these changes and were not measured again in full.
   and mtm_gate stopped in detailed routing on a loaded machine. The netlist
   tests (`make netlist-test`) have not been run to the end.
 - The hot-spot seeds of the table and uniform90 were run on the allocation
-  of this version before the registered frontier of the egress was merged;
-  uniform90.small has not been run with one-bank segments and eight records.
+  of this version before the registered frontier of the egress was merged.
 - `make regress SEEDS=10` has not completed a run, so no failing seed is known
   or excluded.
 - The Murphi models keep two detour records per queue and pool segments of
