@@ -457,10 +457,31 @@ No frame was dropped as staging_full in any of these runs, so the writers of
 a queue's one-bank segment kept up with the hot traffic. The target holds on
 every seed at both biases, by frames and by bytes.
 
-The storage figures that the test prints at the drops scale
-``POOL_STATUS.IN_USE`` by the fixed segment's 1,024 words and compare it with
-the segment count of the previous allocation (design review finding 44), so
-they are not given here for the current allocation.
+Storage at the drops with the pool enabled on the current allocation, mean
+words over the drops of each cause (``make hotspot BIAS=8 SEEDS=1``, seed 1,
+ratio 0.469 in frames and 0.474 in bytes on this run):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Pool held
+     - Stored, all queues
+     - Stored beyond 1,024 per queue
+     - Stored in the dropping queue
+     - Samples with all 64 segments held
+   * - pool_full
+     - 32,569
+     - 38,191
+     - 27,373
+     - 4,544
+     - 664 of 974
+   * - be_full
+     - 32,460
+     - 39,401
+     - 28,110
+     - 7,892
+     - 6 of 10
 
 Policies tried
 ^^^^^^^^^^^^^^

@@ -201,9 +201,6 @@ these changes and were not measured again in full.
   until it has read past the segment, as the specification states.
 - `BUILD` does not show the pool segment size, so software cannot tell a
   512-word pool segment from a 1,024-word one (design review finding 43).
-  The hot-spot test scales `POOL_STATUS.IN_USE` by 1,024 words in the
-  storage figures it prints (finding 44), so doc/hotspot.rst gives no storage
-  figures for the current allocation.
 - The checker-fault table holds 41 rows. The 15 new ones (the lending case
   of WriteOwnSegment and ReadOwnSegment and a row for every assertion of the
   ring checker) have not been run to the end, so none is shown to fire, and
