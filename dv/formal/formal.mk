@@ -1,20 +1,33 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
-# every task in both configurations, the longest first
-FORMAL_BASE := reach grant_bmc segs_bmc words_bmc own_ind value_bmc banks_pdr order_bmc ring_bmc
-FORMAL_TASKS := $(foreach task,$(FORMAL_BASE),$(task) $(task)_ring1) lend_ring1
+# every task in both configurations, in the order of their measured CPU time, the longest first
+FORMAL_TASKS := reach_ring1 segs_bmc reach segs_bmc_ring1 words_bmc_ring1 words_bmc \
+  grant_bmc_ring1 grant_bmc value_bmc_ring1 ring_bmc_ring1 value_bmc order_bmc_ring1 \
+  banks_pdr_ring1 own_ind_ring1 order_bmc lend_ring1 own_ind ring_bmc banks_pdr
+# the words, value, order and segment rules to depth 24, through a continuation and a return,
+# outside CI
+FORMAL_DEEP := words_deep words_deep_ring1 value_deep value_deep_ring1 order_deep \
+  order_deep_ring1 segs_deep segs_deep_ring1
 
-.PHONY: formal formal-faults checker-faults $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal formal-deep formal-faults checker-faults \
+  $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_DEEP))
 
-# every task must pass, so a failed or undecided proof fails the target; make -j3 formal runs
-# three tasks at a time, and the summary gives each task's result and CPU seconds
+# every task must pass, so a failed or undecided proof fails the target; make -j2 formal runs
+# two tasks at a time, and the summary gives each task's result and CPU seconds
+define formal_summary
+@cd $(FORMAL_DIR) && for task in $(1); do \
+  printf '%-18s %s\n' $$task "$$(cat $$task.result)"; done; \
+  awk '{ for (i = 1; i < NF; i++) if ($$i == "cpu") cpu += $$(i + 1) } END { printf "$@: %d tasks, cpu %.0f s\n", NR, cpu }' \
+  $(addsuffix .result,$(1))
+endef
+
 formal: $(addprefix formal-,$(FORMAL_TASKS))
-	@cd $(FORMAL_DIR) && for task in $(FORMAL_TASKS); do \
-	  printf '%-18s %s\n' $$task "$$(cat $$task.result)"; done; \
-	  awk '{ for (i = 1; i < NF; i++) if ($$i == "cpu") cpu += $$(i + 1) } END { printf "formal: %d tasks, cpu %.0f s\n", NR, cpu }' \
-	  $(addsuffix .result,$(FORMAL_TASKS))
+	$(call formal_summary,$(FORMAL_TASKS))
+
+formal-deep: $(addprefix formal-,$(FORMAL_DEEP))
+	$(call formal_summary,$(FORMAL_DEEP))
 
 # bash's time counts the CPU of sby and of every solver it waits for
-$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
+$(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_DEEP)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -f $(FORMAL_DIR)/$*.result
 	@cd dv/formal && TIMEFORMAT='%R %U %S'; \

@@ -18,6 +18,14 @@ ring_bmc_ring1 ring bmc
 reach cover
 reach_ring1 cover
 lend_ring1 cover
+words_deep deep
+words_deep_ring1 deep
+value_deep deep
+value_deep_ring1 deep
+order_deep deep
+order_deep_ring1 deep
+segs_deep deep
+segs_deep_ring1 deep
 
 [options]
 bmc: mode bmc
@@ -35,6 +43,8 @@ cover: mode cover
 reach: depth 26
 reach_ring1: depth 24
 lend_ring1: depth 24
+deep: mode bmc
+deep: depth 24
 multiclock off
 vcd_sim on
 
@@ -43,6 +53,7 @@ bmc: smtbmc bitwuzla
 ind: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 pdr: abc pdr
+deep: smtbmc bitwuzla
 
 [script]
 words_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000001 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
@@ -64,6 +75,14 @@ ring_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b0100
 reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=0 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
 reach_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
 lend_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -G Covers=1 -f files.f --top mtm_formal_core
+words_deep: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000001 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+words_deep_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000001 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+value_deep: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00010000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+value_deep_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00010000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+order_deep: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000010 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+order_deep_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000010 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
+segs_deep: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00100000 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
+segs_deep_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00100000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 prep -top mtm_formal_core
 
 [files]
