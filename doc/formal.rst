@@ -215,151 +215,167 @@ Results
 -------
 
 ``make formal`` runs every task below and fails when a proof fails or is
-undecided. Each task is one make target, so ``make -j3 formal`` runs three
-tasks at a time, and CI runs it after the tests. Every task writes its result
-and the CPU seconds of sby and its solvers (user and system, from the shell's
-``time``) to ``build/formal/<task>.result``, and the target prints them all
-with their sum at the end.
+undecided. Each task is one make target (``make formal-<task>``), and
+``make -j2 formal`` runs two tasks at a time, starting with the longest.
+Every task writes its result and the CPU seconds of sby and its solvers (user
+and system, from the shell's ``time``) to ``build/formal/<task>.result``, and
+the target prints them all with their sum at the end.
 
-The table gives the runs of ``make -j3 formal-<task>`` on this version, the
-own tasks as the k-induction described in Unbounded bank rules. The machine
-was loaded about five times over during the runs, so wall times were five to
-six times the CPU times and are not given.
+The table gives the tasks of ``make formal`` on this version, run two at a
+time as ``make formal-<task>``. The machine was shared with
+other jobs and loaded about two and a half times over, so the wall times were
+about 2.4 times the CPU times and are not given. The CPU time of
+``reach_ring1`` is the process time that sby reported in its summary, because
+the recipe that times the task was interrupted while sby went on to the end.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
+     - Group
      - Engine
      - Depth
-     - Result and CPU time (user, system), this version
-     - Wall time on commit edf4ec9
+     - Result
+     - CPU seconds
+   * - ``reach_ring1``
+     - covers
+     - smtbmc bitwuzla (cover)
+     - 24
+     - every cover reached
+     - 856
+   * - ``segs_bmc``
+     - ``segs``
+     - smtbmc bitwuzla
+     - 16
+     - passes
+     - 448
    * - ``reach``
+     - covers
      - smtbmc bitwuzla (cover)
      - 26
-     - every cover reached, 390 s, 3 s
-     - 278 s
-   * - ``reach_ring1``
-     - smtbmc bitwuzla (cover)
-     - 24
-     - not finished
-     - 582 s
-   * - ``grant_bmc``
-     - smtbmc bitwuzla
-     - 24
-     - passes, 167 s, 2 s
-     - 119 s
-   * - ``grant_bmc_ring1``
-     - smtbmc bitwuzla
-     - 24
-     - passes, 212 s, 3 s
-     - 136 s
-   * - ``segs_bmc``
-     - smtbmc bitwuzla
-     - 16
-     - not finished
-     - 271 s
+     - every cover reached
+     - 429
    * - ``segs_bmc_ring1``
+     - ``segs``
      - smtbmc bitwuzla
      - 15
-     - not finished
-     - 256 s
-   * - ``words_bmc``
-     - smtbmc bitwuzla
-     - 11
-     - passes, 204 s, 1 s
-     - 157 s
+     - passes
+     - 379
    * - ``words_bmc_ring1``
+     - ``words``
      - smtbmc bitwuzla
      - 11
-     - not finished
-     - 178 s
-   * - ``own_ind``
-     - smtbmc bitwuzla (k-induction)
-     - unbounded (k = 8)
-     - passes, 53 s, 290 s
-     - 49 s at depth 20 (bounded)
-   * - ``own_ind_ring1``
-     - smtbmc bitwuzla (k-induction)
-     - unbounded (k = 8)
-     - passes, 69 s, 227 s
-     - 78 s at depth 20 (bounded)
-   * - ``value_bmc``
+     - passes
+     - 253
+   * - ``words_bmc``
+     - ``words``
      - smtbmc bitwuzla
-     - 12
-     - passes, 111 s, 1 s
-     - 79 s
+     - 11
+     - passes
+     - 233
+   * - ``grant_bmc_ring1``
+     - ``grant``
+     - smtbmc bitwuzla
+     - 24
+     - passes
+     - 192
+   * - ``grant_bmc``
+     - ``grant``
+     - smtbmc bitwuzla
+     - 24
+     - passes
+     - 154
    * - ``value_bmc_ring1``
+     - ``value``
      - smtbmc bitwuzla
      - 12
-     - passes, 128 s, 1 s
-     - 88 s
-   * - ``banks_pdr``
-     - abc pdr
-     - unbounded
-     - passes, 33 s, 1 s
-     - 21 s
-   * - ``banks_pdr_ring1``
-     - abc pdr
-     - unbounded
-     - passes, 59 s, 1 s
-     - 30 s
-   * - ``order_bmc``
-     - smtbmc bitwuzla
-     - 12
-     - passes, 62 s, 305 s
-     - 43 s
-   * - ``order_bmc_ring1``
-     - smtbmc bitwuzla
-     - 12
-     - passes, 70 s, 1 s
-     - 47 s
-   * - ``ring_bmc``
-     - smtbmc bitwuzla
-     - 16
-     - passes, 44 s, 1 s
-     - 34 s
+     - passes
+     - 149
    * - ``ring_bmc_ring1``
+     - ``ring``
      - smtbmc bitwuzla
      - 16
-     - passes, 104 s, 1 s
-     - 96 s
+     - passes
+     - 137
+   * - ``value_bmc``
+     - ``value``
+     - smtbmc bitwuzla
+     - 12
+     - passes
+     - 129
+   * - ``order_bmc_ring1``
+     - ``order``
+     - smtbmc bitwuzla
+     - 12
+     - passes
+     - 71
+   * - ``banks_pdr_ring1``
+     - ``banks``
+     - abc pdr
+     - unbounded
+     - passes
+     - 65
+   * - ``own_ind_ring1``
+     - ``own``
+     - smtbmc bitwuzla (k-induction)
+     - unbounded (k = 8)
+     - passes
+     - 64
+   * - ``order_bmc``
+     - ``order``
+     - smtbmc bitwuzla
+     - 12
+     - passes
+     - 51
    * - ``lend_ring1``
+     - lending covers
      - smtbmc bitwuzla (cover)
      - 24
-     - every cover reached, 40 s, 1 s
-     - 43 s
+     - every cover reached
+     - 47
+   * - ``own_ind``
+     - ``own``
+     - smtbmc bitwuzla (k-induction)
+     - unbounded (k = 8)
+     - passes
+     - 44
+   * - ``ring_bmc``
+     - ``ring``
+     - smtbmc bitwuzla
+     - 16
+     - passes
+     - 42
+   * - ``banks_pdr``
+     - ``banks``
+     - abc pdr
+     - unbounded
+     - passes
+     - 31
 
-The tasks ``own_ind``, ``own_ind_ring1`` and ``order_bmc`` ran while the
-machine was loaded about seven times over, and each took between 227 and 305
-seconds of system time, against 1 to 3 seconds in the other tasks. Their user
-times match the earlier runs of the same proofs (41 s for ``own_ind``, 61 s
-for ``own_ind_ring1`` and 62 s for ``order_bmc``), so the user time is the
-figure to plan with. The tasks marked not finished were started with
-``make -j3 formal-<task>`` and
-had not ended when this document was written, on a machine loaded about
-seven times over. The wall times of commit edf4ec9 were taken one or two
-tasks at a time on a lighter load. For the 13 tasks measured both ways, the
-user time of this version is 1.4 times that wall time on their sum (0.9 to
-2.0 times task by task). Taking the measured user times, and 1.4 times the
-edf4ec9 wall time for each task not finished, every task of ``make formal``
-together takes an estimated 3,600 CPU seconds, with ``reach_ring1`` alone
-about 820 seconds. That estimate puts ``make -j3 formal`` near 20 minutes on
-three free cores and ``make -j2 formal`` near 30 minutes on two, so the run
-fits within an hour on 2 cores but not within 10 minutes on 3 or 4 cores,
-because the longest task alone takes about 14 minutes. The estimate still has
-to be replaced by the ``make formal`` summary of a complete run.
+Every task passes, and together they take 3,775 CPU seconds. Packed longest
+first on two free cores, the busier core has about 1,896 CPU seconds to run
+(32 minutes), and on four cores about 955 seconds, little more than
+``reach_ring1`` alone. ``make -j2 formal`` therefore fits within the two-hour
+limit of a CI run on two cores, but not within the half hour that CI aims at
+for every check together. The two cover tasks take 1,285 of the 3,775
+seconds, almost all of it in their last steps. ``reach_ring1`` reaches all
+but two of its covers by step 15 and spends the rest on ``ReturnFollowed``
+(step 22) and ``SegmentReleased`` (step 23).
 
-The engines were compared on ``order_bmc``, the three runs started together
-on the same load: smtbmc with bitwuzla finished all 12 steps in 64 CPU
-seconds, while yices and boolector were both still in step 9 at that time
-and were stopped. An earlier comparison found abc bmc3 two steps behind
-bitwuzla on ``words_bmc_ring1``. bitwuzla therefore stays the engine of
-every bounded task. The bounded tasks cannot be shortened by another engine
-of these, and the cost of a bounded task is set by its last steps, each of
-which takes about twice the one before it (``segs_bmc`` took 61 s of solver
-time for step 10, 149 s for step 12 and 398 s for step 13, under the load of
-the run).
+The cost of a bounded task is set by its last steps, each of which takes
+about two to two and a half times the one before it. In ``segs_bmc`` steps 13,
+14 and 15 took 107, 251 and about 590 seconds of wall time on the loaded
+machine, more than half of the task.
+
+Other engines were tried on ``ring_bmc`` and ``words_bmc``, by running sby on
+a copy of ``mtm_formal.sby`` in which only the engine line was changed (not a
+make target). On ``ring_bmc``, a small task, abc bmc3 took 30 CPU seconds,
+smtbmc with yices 35 and smtbmc with bitwuzla 42, with or without
+``--nopresat``. smtbmc ``--syn`` with bitwuzla and btormc were slower and were
+stopped in steps 12 and 13. On ``words_bmc`` abc bmc3 and yices fell far
+behind bitwuzla. bmc3 had spent 186 seconds in its step 8 and yices more than
+5 minutes in its step 7, while bitwuzla reaches step 8 in 36 seconds of wall
+time. bitwuzla therefore stays the engine of every bounded and cover task.
 
 The grant bound is 17 because a waiting write loses a cycle only to a grant
 of the one older context of its bank, at most 9 writes (header, 7 data words
@@ -437,7 +453,8 @@ Depth
 ^^^^^
 
 The ``reach`` tasks show how deep a frame-level sequence lies. They cover
-these events, first reached in the step given. Step 0 is the reset cycle, so
+these events, first reached in the step given by ``make formal`` on this
+version. Step 0 is the reset cycle, so
 an event in step n lies within a bounded proof of depth n + 1 or more. The
 continuation to the next segment and a release beside a write in the next
 segment need two segments outside the ring, so they are covered with the ring
@@ -518,18 +535,27 @@ detours, and its words are read from the pool, within the depth of every
 bounded task in both configurations. An idle-queue return and a second grant
 of a released segment lie within the segment tasks. The reader following a
 continuation, to the next segment or back to the fixed segment, and a segment
-released by the reader lie deeper than every task but ``grant_bmc``, so the
+released by the reader lie deeper than every task but the grant tasks, so the
 words, value, order and segment-holder rules are not proved through a
-continuation or a return. A bounded proof of these groups through a
-continuation, a return and a release needs depth 24 (step 23 and the
-reset cycle), 8 to 13 steps past the present depths. With the solver time of
-a step doubling with each step past the tenth, depth 24 is out of reach with
-these engines, and the depths were left as they are. An unbounded proof was
-not obtained either: a k-induction proof of these groups would need lemmas
-for the harness's word, frame and reader tables, as the own lemmas do for a
-few registers, and abc pdr had not decided the ``ring`` rules in 12 minutes.
-Reads across continuations and returns are checked by the top-level
-checkers, in simulation only.
+continuation or a return. The covers show that depth 24 (step 23 and the
+reset cycle) reaches a detour, a continuation followed to the fixed segment
+(``ReturnFollowed``, step 22), with the ring off also one followed to the next
+segment (``NextSegmentFollowed``, step 22), and a segment released by the
+reader (``SegmentReleased``, step 23), in both configurations.
+
+``make formal-deep`` runs these four groups to depth 24, outside CI, in the
+tasks ``words_deep``, ``value_deep``, ``order_deep`` and ``segs_deep`` and
+their ``_ring1`` versions. The tasks of ``make formal`` keep their depths. The
+deep tasks have not been run to the end. Each step past the tenth takes about
+two to two and a half times the one before it (see Results), so the eight
+steps from step 16 to step 23 multiply the time of the last step by several
+hundred, and a deep task is expected to take days of CPU time. That is far
+beyond CI, which has about half an hour for every check together. An
+unbounded proof of these groups was not attempted in this version. k-induction
+would need lemmas for the harness's word, frame and reader tables, as the own
+lemmas do for a few registers, and abc pdr had not decided the ``ring`` rules
+in 12 minutes on an earlier version. Reads across continuations and returns
+are checked by the top-level checkers, in simulation only.
 
 ``segs_bmc_ring1`` runs to depth 15, one step less than ``segs_bmc``, because
 its step 15 alone took more than 5 minutes. A run to depth 16 was stopped in
@@ -538,8 +564,8 @@ step 15, after the first 15 steps had passed.
 Running
 -------
 
-``make -j3 formal`` runs every task, three at a time, and ``make formal-<task>``
-runs one task.
+``make -j2 formal`` runs every task, two at a time, ``make formal-<task>`` runs
+one task, and ``make -j2 formal-deep`` runs the deep tasks.
 ``make formal-faults`` copies the RTL for each row of ``faults.txt``, applies
 its one-line fault and expects the named task to fail. A task still running
 after 30 minutes counts as not caught.
