@@ -222,11 +222,9 @@ and system, from the shell's ``time``) to ``build/formal/<task>.result``, and
 the target prints them all with their sum at the end.
 
 The table gives the tasks of ``make formal`` on this version, run two at a
-time as ``make formal-<task>``. The machine was shared with
+time as ``make formal-<task>``, longest first. The machine was shared with
 other jobs and loaded about two and a half times over, so the wall times were
-about 2.4 times the CPU times and are not given. The CPU time of
-``reach_ring1`` is the process time that sby reported in its summary, because
-the recipe that times the task was interrupted while sby went on to the end.
+about 2.4 times the CPU times and are not given. The CPU times of ``reach_far`` and ``reach_far_ring1`` were taken by the timed sby command of the target's recipe, run outside make on files identical to those of this version, and not by the make target itself.
 
 .. list-table::
    :header-rows: 1
@@ -237,30 +235,30 @@ the recipe that times the task was interrupted while sby went on to the end.
      - Depth
      - Result
      - CPU seconds
-   * - ``reach_ring1``
-     - covers
-     - smtbmc bitwuzla (cover)
+   * - ``reach_far_ring1``
+     - covers from step 22
+     - smtbmc bitwuzla (cover, skip 22)
      - 24
      - every cover reached
-     - 856
+     - 529
    * - ``segs_bmc``
      - ``segs``
      - smtbmc bitwuzla
      - 16
      - passes
      - 448
-   * - ``reach``
-     - covers
-     - smtbmc bitwuzla (cover)
-     - 26
-     - every cover reached
-     - 429
    * - ``segs_bmc_ring1``
      - ``segs``
      - smtbmc bitwuzla
      - 15
      - passes
      - 379
+   * - ``reach_far``
+     - covers from step 22
+     - smtbmc bitwuzla (cover, skip 22)
+     - 26
+     - every cover reached
+     - 332
    * - ``words_bmc_ring1``
      - ``words``
      - smtbmc bitwuzla
@@ -285,6 +283,12 @@ the recipe that times the task was interrupted while sby went on to the end.
      - 24
      - passes
      - 154
+   * - ``reach_near_ring1``
+     - covers
+     - smtbmc bitwuzla (cover)
+     - 24
+     - every cover reached
+     - 150
    * - ``value_bmc_ring1``
      - ``value``
      - smtbmc bitwuzla
@@ -321,6 +325,12 @@ the recipe that times the task was interrupted while sby went on to the end.
      - unbounded (k = 8)
      - passes
      - 64
+   * - ``reach_near``
+     - covers
+     - smtbmc bitwuzla (cover)
+     - 26
+     - every cover reached
+     - 63
    * - ``order_bmc``
      - ``order``
      - smtbmc bitwuzla
@@ -352,30 +362,39 @@ the recipe that times the task was interrupted while sby went on to the end.
      - passes
      - 31
 
-Every task passes, and together they take 3,775 CPU seconds. Packed longest
-first on two free cores, the busier core has about 1,896 CPU seconds to run
-(32 minutes), and on four cores about 955 seconds, little more than
-``reach_ring1`` alone. ``make -j2 formal`` therefore fits within the two-hour
-limit of a CI run on two cores, but not within the half hour that CI aims at
-for every check together. The two cover tasks take 1,285 of the 3,775
-seconds, almost all of it in their last steps. ``reach_ring1`` reaches all
-but two of its covers by step 15 and spends the rest on ``ReturnFollowed``
-(step 22) and ``SegmentReleased`` (step 23).
+Every task passes, and together they take 3,563 CPU seconds. Packed longest
+first on two free cores, the busier core has about 1,796 CPU seconds to run
+(30 minutes), and on four cores about 905 seconds. ``make -j2 formal``
+therefore fits within the two-hour limit of a CI run on two cores, but not
+within the half hour that CI aims at for every check together.
+
+The covers are split in two groups, so that the deep ones skip the early
+steps. ``reach_near`` and ``reach_near_ring1`` (``Covers`` 2) cover the events
+up to step 15 from the reset cycle on and end when the last is reached.
+``reach_far`` and ``reach_far_ring1`` (``Covers`` 3) cover the continuations
+followed and the segment released by the reader, with the cover checks of
+steps 0 to 21 skipped (sby option ``skip 22``). The unsplit tasks ``reach``
+and ``reach_ring1`` (``Covers`` 0) check every cover in every step, which
+gives the first step of each event (see Depth). Their last steps, in which
+the solver shows that the deep events cannot yet occur, took most of their
+time, and ``make formal-reach_ring1`` took 856 CPU seconds against 680
+for its two halves. The unsplit tasks run in ``make formal-deep``, outside
+CI. ``make formal-reach_ring1``'s figure is the process time that sby
+reported in its summary, because the recipe that times the task was
+interrupted while sby went on to the end. ``make formal-reach`` took 429 CPU
+seconds, against 395 for its two halves.
 
 The cost of a bounded task is set by its last steps, each of which takes
 about two to two and a half times the one before it. In ``segs_bmc`` steps 13,
-14 and 15 took 107, 251 and about 590 seconds of wall time on the loaded
-machine, more than half of the task.
-
-Other engines were tried on ``ring_bmc`` and ``words_bmc``, by running sby on
-a copy of ``mtm_formal.sby`` in which only the engine line was changed (not a
-make target). On ``ring_bmc``, a small task, abc bmc3 took 30 CPU seconds,
-smtbmc with yices 35 and smtbmc with bitwuzla 42, with or without
-``--nopresat``. smtbmc ``--syn`` with bitwuzla and btormc were slower and were
-stopped in steps 12 and 13. On ``words_bmc`` abc bmc3 and yices fell far
-behind bitwuzla. bmc3 had spent 186 seconds in its step 8 and yices more than
-5 minutes in its step 7, while bitwuzla reaches step 8 in 36 seconds of wall
-time. bitwuzla therefore stays the engine of every bounded and cover task.
+14 and 15 took 107, 251 and 611 seconds of wall time on the loaded machine,
+more than half of the task. Other engines were tried on ``ring_bmc`` and
+``words_bmc`` with only the engine changed. On ``ring_bmc`` abc bmc3 and
+smtbmc with yices took a quarter and a sixth less CPU time than bitwuzla, and
+smtbmc ``--nopresat`` the same, while ``--syn`` and btormc were slower. On
+``words_bmc`` abc bmc3 and yices fell far behind bitwuzla: bmc3 had spent 186
+seconds in its step 8, and yices more than 5 minutes in its step 7, where
+bitwuzla finishes all 11 steps in about 230 seconds. bitwuzla therefore stays
+the engine of every bounded and cover task.
 
 The grant bound is 17 because a waiting write loses a cycle only to a grant
 of the one older context of its bank, at most 9 writes (header, 7 data words
@@ -453,8 +472,9 @@ Depth
 ^^^^^
 
 The ``reach`` tasks show how deep a frame-level sequence lies. They cover
-these events, first reached in the step given by ``make formal`` on this
-version. Step 0 is the reset cycle, so
+these events, first reached in the step given by ``make formal-reach`` and
+``make formal-reach_ring1`` on this version. The split cover tasks of
+``make formal`` reached each event in the same step. Step 0 is the reset cycle, so
 an event in step n lies within a bounded proof of depth n + 1 or more. The
 continuation to the next segment and a release beside a write in the next
 segment need two segments outside the ring, so they are covered with the ring

@@ -1,12 +1,13 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
 # every task in both configurations, in the order of their measured CPU time, the longest first
-FORMAL_TASKS := reach_ring1 segs_bmc reach segs_bmc_ring1 words_bmc_ring1 words_bmc \
-  grant_bmc_ring1 grant_bmc value_bmc_ring1 ring_bmc_ring1 value_bmc order_bmc_ring1 \
-  banks_pdr_ring1 own_ind_ring1 order_bmc lend_ring1 own_ind ring_bmc banks_pdr
-# the words, value, order and segment rules to depth 24, through a continuation and a return,
-# outside CI
+FORMAL_TASKS := reach_far_ring1 segs_bmc segs_bmc_ring1 reach_far words_bmc_ring1 words_bmc \
+  grant_bmc_ring1 grant_bmc reach_near_ring1 value_bmc_ring1 ring_bmc_ring1 value_bmc \
+  order_bmc_ring1 banks_pdr_ring1 own_ind_ring1 reach_near order_bmc lend_ring1 own_ind ring_bmc \
+  banks_pdr
+# outside CI: the words, value, order and segment rules to depth 24, through a continuation and a
+# return, and the covers without skipped steps, which give the first step of each event
 FORMAL_DEEP := words_deep words_deep_ring1 value_deep value_deep_ring1 order_deep \
-  order_deep_ring1 segs_deep segs_deep_ring1
+  order_deep_ring1 segs_deep segs_deep_ring1 reach_ring1 reach
 
 .PHONY: formal formal-deep formal-faults checker-faults \
   $(addprefix formal-,$(FORMAL_TASKS) $(FORMAL_DEEP))

@@ -18,6 +18,10 @@ ring_bmc_ring1 ring bmc
 reach cover
 reach_ring1 cover
 lend_ring1 cover
+reach_near cover
+reach_near_ring1 cover
+reach_far cover far
+reach_far_ring1 cover far
 words_deep deep
 words_deep_ring1 deep
 value_deep deep
@@ -43,6 +47,11 @@ cover: mode cover
 reach: depth 26
 reach_ring1: depth 24
 lend_ring1: depth 24
+reach_near: depth 26
+reach_far: depth 26
+reach_near_ring1: depth 24
+reach_far_ring1: depth 24
+far: skip 22
 deep: mode bmc
 deep: depth 24
 multiclock off
@@ -74,6 +83,10 @@ ring_bmc: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b01000000 -
 ring_bmc_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b01000000 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core
 reach: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=0 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
 reach_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -f files.f --top mtm_formal_core
+reach_near: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=0 -G Threshold=0 -G GrantBound=8 -G Covers=2 -f files.f --top mtm_formal_core
+reach_near_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -G Covers=2 -f files.f --top mtm_formal_core
+reach_far: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=0 -G Threshold=0 -G GrantBound=8 -G Covers=3 -f files.f --top mtm_formal_core
+reach_far_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -G Covers=3 -f files.f --top mtm_formal_core
 lend_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000000 -G RingSize=1 -G Threshold=0 -G GrantBound=8 -G Covers=1 -f files.f --top mtm_formal_core
 words_deep: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000001 -G RingSize=0 -G Threshold=0 -f files.f --top mtm_formal_core
 words_deep_ring1: read_slang -DMTM_BUILD_FORMAL -DSYNTHESIS -Irtl -G Check=8'b00000001 -G RingSize=1 -G Threshold=0 -f files.f --top mtm_formal_core

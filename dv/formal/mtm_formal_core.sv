@@ -13,7 +13,8 @@ module mtm_formal_core
     parameter int unsigned SeqW = 3,
     // pool threshold, with the pool enabled
     parameter int unsigned Threshold = ThresholdReset,
-    // covers: 0 frame sequences, 1 lending beside ring decisions
+    // covers: 0 frame sequences, 1 lending beside ring decisions, 2 frame sequences up to
+    // step 15, 3 continuations and releases by the reader
     parameter int unsigned Covers = 0
 ) (
     input logic                    clk_i,
@@ -1240,7 +1241,7 @@ module mtm_formal_core
         end
       end
 
-      if (checking && Covers == 0) begin
+      if (checking && (Covers == 0 || Covers == 2)) begin
         WordReused : cover (wr_gnt[p] && !wr_req[p].rewrite && write_cell.seq != '0);
       end
 
@@ -1608,22 +1609,24 @@ module mtm_formal_core
 
   // reachability
   always_ff @(posedge clk_i) begin
-    if (checking && Covers == 0) begin
+    if (checking && (Covers == 0 || Covers == 2)) begin
       TrackedReadBack : cover (track_pipe_q[2] && track_ctx_q >= ctx_t'(NumPorts));
       SecondRead : cover (second_read_q && first_read_q);
       LongWait : cover (wait_q[0] == WaitW'(GrantBound - 1));
       PoolWordRead : cover (read[0] && pool_bank(read_place[0].bank));
       DetourEntered : cover (leave != '0);
-      ReturnFollowed : cover (follow_return != '0);
-      SegmentReleased : cover (be_read_evt[0].seg_free);
       IdleReturn : cover (be_idle_return != '0);
       SegmentReused : cover (pool_grant && seg_used_q[pool_free_seg]);
+    end
+    if (checking && (Covers == 0 || Covers == 3)) begin
+      ReturnFollowed : cover (follow_return != '0);
+      SegmentReleased : cover (be_read_evt[0].seg_free);
     end
   end
 
   if (RingOn) begin : g_ring_reach
     always_ff @(posedge clk_i) begin
-      if (checking && Covers == 0) begin
+      if (checking && (Covers == 0 || Covers == 2)) begin
         ReferenceWritten : cover (ref_write != '0);
         RingWordRead : cover (read[0] && read_ring[0]);
         RingFrameCleared : cover (clear_q[0].valid);
@@ -1638,7 +1641,7 @@ module mtm_formal_core
   // a continuation to the next segment needs two segments outside the ring
   if (DetourSegs > 1) begin : g_two_segs
     always_ff @(posedge clk_i) begin
-      if (checking && Covers == 0) begin
+      if (checking && (Covers == 0 || Covers == 3)) begin
         NextSegmentFollowed : cover (follow_next != '0);
         ReleaseBesideWrite : cover (release_beside_write);
       end
