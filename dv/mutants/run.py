@@ -107,20 +107,39 @@ def simulate(runner, obj, log, timeout):
 
 
 def equivalent(out, row, config):
-    """Run the eqy configuration of a survivor on the base and mutated RTL."""
-    work = out / f"eqy_{row['id']}"
+    """Run the eqy or sby proof of a survivor on the product and the mutated RTL."""
+    work = out / f"{config.suffix[1:]}_{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", work / "gold")
     shutil.copytree(ROOT / "rtl", work / "gate")
-    apply_mutant(work, dict(row, file=row["file"].replace("rtl/", "gate/", 1)))
+    gate = dict(row, file=row["file"].replace("rtl/", "gate/", 1))
+    apply_mutant(work, gate)
     shutil.copy(config, work / config.name)
-    log = out / f"eqy_{row['id']}.log"
+    log = out / f"{work.name}.log"
+    if config.suffix == ".eqy":
+        cmd = ["eqy", "-f", "-d", "run", config.name]
+        passed = r"Successfully proved designs equivalent"
+    else:
+        # a sequential miter holds both copies in one design, so the mutated module is renamed
+        path = work / gate["file"]
+        path.write_text(re.sub(r"^module (\w+)", r"module \1_mutant", path.read_text(),
+                               count=1, flags=re.M))
+        shutil.copy(config.with_name(f"{row['id']}_miter.sv"), work)
+        cmd = ["sby", "-f", "-d", "run", config.name]
+        passed = r"DONE \(PASS, rc=0\)"
     with open(log, "w") as handle:
-        result = subprocess.run(["eqy", "-f", "-d", "run", config.name], cwd=work, stdout=handle,
-                                stderr=subprocess.STDOUT)
+        result = subprocess.run(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT)
     text = log.read_text(errors="replace")
-    return result.returncode == 0 and re.search(r"Successfully proved designs equivalent", text)
+    return result.returncode == 0 and re.search(passed, text)
+
+
+def proof_of(row):
+    """The equivalence proof of a row, eqy on its partitions or sby on a sequential miter."""
+    for config in (HERE / "eqy" / f"{row['id']}.eqy", HERE / "sby" / f"{row['id']}.sby"):
+        if config.exists():
+            return config
+    return None
 
 
 def run_mutant(out, row, base, timeout, waived):
@@ -138,11 +157,12 @@ def run_mutant(out, row, base, timeout, waived):
     result, why, more = simulate(runner, obj, out / f"{row['id']}.log", timeout)
     shutil.rmtree(work, ignore_errors=True)
     if result == "survived":
-        config = HERE / "eqy" / f"{row['id']}.eqy"
-        if config.exists() and equivalent(out, row, config):
-            result, why = "equivalent", f"eqy proves {config.name}"
-        elif config.exists():
-            why = f"eqy does not prove {config.name}, see {out}/eqy_{row['id']}.log"
+        config = proof_of(row)
+        tool = config.suffix[1:] if config else ""
+        if config and equivalent(out, row, config):
+            result, why = "equivalent", f"{tool} proves {config.name}"
+        elif config:
+            why = f"{tool} does not prove {config.name}, see {out}/{tool}_{row['id']}.log"
         elif row["id"] in waived:
             result, why = "waived", waived[row["id"]]
     return result, why, line, cpu + more
