@@ -2,15 +2,15 @@ module mtm_m31_miter
   import mtm_pkg::*;
   import mtm_gate_pkg::*;
 (
-    input logic                   clk_i,
-    input logic                   rst_ni,
-    input gate_tb_t               tb_i,
-    input gate_slot_t             cur_i,
-    input gate_slot_t             handover_i,
-    input list_info_t       [1:0] info_i,
-    input logic                   enable_i,
-    input gate_query_t            query_i,
-    input tx_start_t              tx_start_i
+    input logic              clk_i,
+    input logic              rst_ni,
+    input gate_tb_t          tb_i,
+    input gate_slot_t        cur_i,
+    input gate_slot_t        handover_i,
+    input list_info_t  [1:0] info_i,
+    input logic              enable_i,
+    input gate_query_t       query_i,
+    input tx_start_t         tx_start_i
 );
 
   gate_status_t status_gold;
@@ -37,29 +37,29 @@ module mtm_m31_miter
   end
 
   mtm_gate_guard u_gold (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .tb_i       (tb_i),
-      .cur_i      (cur_i),
-      .handover_i (handover_i),
-      .info_i     (info_i),
-      .enable_i   (enable_i),
-      .query_i    (query_i),
-      .tx_start_i (tx_start_i),
-      .status_o   (status_gold)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .tb_i      (tb_i),
+      .cur_i     (cur_i),
+      .handover_i(handover_i),
+      .info_i    (info_i),
+      .enable_i  (enable_i),
+      .query_i   (query_i),
+      .tx_start_i(tx_start_i),
+      .status_o  (status_gold)
   );
 
   mtm_gate_guard_mutant u_gate (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .tb_i       (tb_i),
-      .cur_i      (cur_i),
-      .handover_i (handover_i),
-      .info_i     (info_i),
-      .enable_i   (enable_i),
-      .query_i    (query_i),
-      .tx_start_i (tx_start_i),
-      .status_o   (status_gate)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .tb_i      (tb_i),
+      .cur_i     (cur_i),
+      .handover_i(handover_i),
+      .info_i    (info_i),
+      .enable_i  (enable_i),
+      .query_i   (query_i),
+      .tx_start_i(tx_start_i),
+      .status_o  (status_gate)
   );
 
   // same status and same state in every cycle, which makes the induction step one cycle deep
