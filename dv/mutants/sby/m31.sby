@@ -1,13 +1,20 @@
+[tasks]
+prove default
+loose
+
 [options]
-mode prove
-depth 8
+prove: mode prove
+prove: depth 8
+loose: mode bmc
+loose: depth 12
 multiclock off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -Igold gold/mtm_pkg.sv gold/mtm_gate_pkg.sv gold/mtm_gate_guard.sv gate/mtm_gate_guard.sv m31_miter.sv --top mtm_m31_miter
+prove: read_slang -DSYNTHESIS -Igold gold/mtm_pkg.sv gold/mtm_gate_pkg.sv gold/mtm_gate_guard.sv gate/mtm_gate_guard.sv m31_miter.sv --top mtm_m31_miter
+loose: read_slang -DSYNTHESIS -DMTM_MITER_LOOSE -Igold gold/mtm_pkg.sv gold/mtm_gate_pkg.sv gold/mtm_gate_guard.sv gate/mtm_gate_guard.sv m31_miter.sv --top mtm_m31_miter
 prep -top mtm_m31_miter
 
 [files]

@@ -16,6 +16,13 @@ module mtm_m31_miter
   gate_status_t status_gold;
   gate_status_t status_gate;
 
+  // without its condition, in the loose task, the miter must fail
+`ifdef MTM_MITER_LOOSE
+  localparam bit Loose = 1'b1;
+`else
+  localparam bit Loose = 1'b0;
+`endif
+
   // reset in the first cycle
   /* verilator lint_off PROCASSINIT */
   logic past_valid_q = 1'b0;
@@ -31,7 +38,7 @@ module mtm_m31_miter
     if (!past_valid_q) begin
       assume (!rst_ni);
     end
-    if (rst_ni) begin
+    if (rst_ni && !Loose) begin
       assume (u_gold.line_q != '1);
     end
   end
