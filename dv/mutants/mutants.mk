@@ -3,7 +3,7 @@ MUTANTS_JOBS ?= 2
 
 .PHONY: mutants
 
-# every mutant of dv/mutants/table.tsv must be killed by its test, proved equivalent by eqy or
+# every mutant of dv/mutants/table.tsv must be killed by its test, proved equivalent (eqy, sby) or
 # waived, so a survivor, a build error or a time-out fails the target
 
 # The mutants start from the unit builds of the test runner. With test also a goal, the runner
@@ -15,5 +15,6 @@ mutants: test
 else
 mutants:
 	@mkdir -p $(MUTANTS_DIR)
-	python3 dv/mutants/run.py $(MUTANTS_DIR) --jobs $(MUTANTS_JOBS) --build-dir $(BUILD_DIR)/test
+	python3 dv/mutants/run.py $(MUTANTS_DIR) --jobs $(MUTANTS_JOBS) --build-dir $(BUILD_DIR)/test \
+	  $(if $(MUTANTS_TIMEOUT),--timeout $(MUTANTS_TIMEOUT))
 endif

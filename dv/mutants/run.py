@@ -174,6 +174,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="only these mutants")
     parser.add_argument("--jobs", type=int, default=2, help="cores for builds and runs together")
     parser.add_argument("--build-dir", type=Path, help="unit builds of the test runner")
+    parser.add_argument("--timeout", type=int, help="wall seconds per run, as in the test runner")
     opts = parser.parse_args()
     rows = read_table()
     if opts.ids:
@@ -186,6 +187,8 @@ def main():
         cmd += ["--mutant-ids"] + opts.ids
     if opts.build_dir:
         cmd += ["--build-dir", str(opts.build_dir)]
+    if opts.timeout:
+        cmd += ["--timeout", str(opts.timeout)]
     return subprocess.call(cmd, cwd=ROOT)
 
 
