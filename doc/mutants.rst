@@ -160,7 +160,10 @@ builds and runs the test with the copy's own ``dv/run_tests.py`` functions,
 so flags, plusargs and pass lines are those of ``make test``. The build
 starts from a copy of the unit's objects. Generated files equal to the
 unchanged ones keep their time stamps, so only the code that the fault
-changed is compiled again. Each mutant takes one core.
+changed is compiled again. Each mutant takes one core. A run that passes
+takes as long as the unfaulted one, so on a loaded machine the wall-clock
+limit of a run (1,800 s by default) can be raised with
+``MUTANTS_TIMEOUT`` for ``make mutants`` alone.
 
 .. list-table::
    :header-rows: 1
@@ -173,8 +176,9 @@ changed is compiled again. Each mutant takes one core.
    * - survived
      - the test passed
    * - equivalent
-     - the test passed and ``eqy`` with ``dv/mutants/eqy/<id>.eqy`` proves
-       the mutated RTL equivalent to the product
+     - the test passed and ``eqy`` with ``dv/mutants/eqy/<id>.eqy``, or
+       ``sby`` with ``dv/mutants/sby/<id>.sby``, proves the mutated RTL
+       equivalent to the product
    * - waived
      - the test passed and ``dv/mutants/waivers.txt`` gives a reason (at
        most two rows)
@@ -401,7 +405,8 @@ old text, most of them further down their file (m27, for example, on line
      - ``line_d = LineFar;``
      - ``line_d = '0;``
      - ``unit_gate``
-     - waived
+     - waived in this run, since proved equivalent by sby under
+       ``LineBelowLimit`` (see Equivalence proofs)
    * - m32
      - regs
      - ``mtm_regs.sv`` 194
@@ -440,18 +445,29 @@ old text, most of them further down their file (m27, for example, on line
 Rows of the second draw
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The rows m34 to m53 are deliberate test bugs too, each applied to a copy of
-the RTL. They were run on this version against the unit builds of
-``dv/run_tests.py`` in ``build/test``: m34 by ``dv/mutants/run.py``, the
-runner of ``make mutants``, and the others by the same runner's
-``run_mutant`` function on the same unit builds, four at a time, after a
-restart of the session had stopped the first run. The unfaulted
-``unit_egress``, ``unit_regs`` and ``unit_bankarray`` runs of these builds
-passed. The machine was loaded about seven times over, so a mutant took 15
-to 40 minutes to build and run, and the rows marked not run to the end had
-not ended when this document was written. No row has survived so far, so no
-test was added, and the table still holds one waived row (m31). They must be
-run with ``make mutants`` before the second draw counts as complete.
+m34 and m36 were run first, by ``dv/mutants/run.py`` and by its
+``run_mutant`` function on the same unit builds. The other 18 rows were run
+in one call of the test runner on 2 cores, the call that ``make mutants``
+makes with the rows named, with the wall-clock limit of a run raised from
+1,800 s to 7,200 s::
+
+    python3 dv/run_tests.py --only '^(unit_egress|unit_regs)$' --jobs 2 \
+      --timeout 7200 --build-dir build/test --mutants build/mutants \
+      --mutant-ids m35 m37 m38 ... m53
+
+Both unfaulted runs passed. The unfaulted ``unit_egress`` run took 343,734
+cycles and 393 CPU seconds (1,002 s of wall time on the loaded machine), and
+a mutant that survives runs as long. Of the 20 rows, 14 are killed so far (5 by a testbench check, 8 by an RTL assertion, 1 by a cycle watchdog). m53 survives with a gap in the unit test (see Survivor). m45, m46, m35 and m52 were still running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+   * - rows of the second draw killed, equivalent, survived, not run to the end
+     - 14, 0, 1, 4 of 20 (m34 and m36 in the first run)
+     - ``make mutants``
 
 .. list-table::
    :header-rows: 1
@@ -490,56 +506,56 @@ run with ``make mutants`` before the second draw counts as complete.
      - ``next_valid_d = next_valid_q;``
      - ``next_valid_d = '0;``
      - ``unit_egress``
-     - not run to the end
+     - killed, testbench check (ring stream, a written frame waited 21 cycles)
    * - m38
      - egress
      - ``mtm_egress_ring.sv`` 131
      - ``assign chain = done && next_valid_q && !hold_i;``
      - ``assign chain = done || next_valid_q && !hold_i;``
      - ``unit_egress``
-     - not run to the end
+     - killed, assertion ``a_ring_chain_on_ref``
    * - m39
      - regs
      - ``mtm_regs.sv`` 239
      - ``((target == TargetPoolCfg) && threshold_invalid) ||``
      - ``((target != TargetPoolCfg) && threshold_invalid) ||``
      - ``unit_regs``
-     - not run to the end
+     - killed, testbench check (write refused)
    * - m40
      - egress
      - ``mtm_egress_ring.sv`` 194
      - ``if (!rst_ni) begin``
      - ``if (rst_ni) begin``
      - ``unit_egress``
-     - not run to the end
+     - killed, assertion ``a_ring_state_active``
    * - m41
      - egress
      - ``mtm_egress_ring.sv`` 170
      - ``desc_clear_d.valid = active_q && drop_i;``
      - ``desc_clear_d.valid = active_q || drop_i;``
      - ``unit_egress``
-     - not run to the end
+     - killed, assertion ``a_ring_clear_active``
    * - m42
      - regs
      - ``mtm_regs.sv`` 238
      - ``((target == TargetStream) && len_invalid) ||``
      - ``((target != TargetStream) && len_invalid) ||``
      - ``unit_regs``
-     - not run to the end
+     - killed, testbench check (write not refused)
    * - m43
      - egress
      - ``mtm_egress_ring.sv`` 105
      - ``assign words_now = hdr_back_i ? data_words(hdr.len_bytes) : words_q;``
      - ``assign words_now = hdr_back_i ? words_q : data_words(hdr.len_bytes);``
      - ``unit_egress``
-     - not run to the end
+     - killed, assertion ``a_ring_within_frame``
    * - m44
      - egress
      - ``mtm_egress_ring.sv`` 148
      - ``next_ref_d = next_ref_q;``
      - ``next_ref_d = '0;``
      - ``unit_egress``
-     - not run to the end
+     - killed, assertion ``a_ring_chain_on_ref``
    * - m45
      - egress
      - ``mtm_egress_ring.sv`` 187
@@ -560,35 +576,35 @@ run with ``make mutants`` before the second draw counts as complete.
      - ``ring_status_q <= ring_status_d;``
      - ``ring_status_q <= '0;``
      - ``unit_regs``
-     - not run to the end
+     - killed, testbench check (register read)
    * - m48
      - egress
      - ``mtm_egress_ring.sv`` 233
      - ``assign chain_o = chain;``
      - ``assign chain_o = '0;``
      - ``unit_egress``
-     - not run to the end
+     - killed, assertion ``a_ring_in_ring_state``
    * - m49
      - egress
      - ``mtm_egress_ring.sv`` 165
      - ``active_d = 1'b0;``
      - ``active_d = 1'b1;``
      - ``unit_egress``
-     - not run to the end
+     - killed, assertion ``a_ring_in_ring_state``
    * - m50
      - egress
      - ``mtm_egress_ring.sv`` 182
      - ``desc_d = desc_t'(entry.desc);``
      - ``desc_d = '0;``
      - ``unit_egress``
-     - not run to the end
+     - killed, testbench check (descriptor of a clear)
    * - m51
      - egress
      - ``mtm_egress_ring.sv`` 92
      - ``assign offer_next = ring_offer(ring_size_i, phase_q + PhaseNext, port_t'(Port));``
      - ``assign offer_next = '0;``
      - ``unit_egress``
-     - not run to the end
+     - killed, cycle watchdog (``drain`` stuck)
    * - m52
      - egress
      - ``mtm_egress_ring.sv`` 201
@@ -602,28 +618,115 @@ run with ``make mutants`` before the second draw counts as complete.
      - ``assign offer_after = ring_offer(ring_size_i, phase_q + PhaseAfter, port_t'(Port));``
      - ``assign offer_after = '0;``
      - ``unit_egress``
-     - not run to the end
+     - survived, not equivalent (see below)
+
+Survivor
+~~~~~~~~
+
+m53 survived and is not equivalent. It drops the offer of the cycle after
+next, which the ring reader compares with the bank of its next word when the
+next cycle has no offer. With the ring at N, every cycle has an offer and
+the line is never used. At N/2 the mutated reader holds a ready frame back
+until a cycle with an offer, so the start moves by a cycle. In the unit test
+the ring stream at 8 ring banks had at most 5 cycles between frames instead
+of 4, within the 10 cycles that the test allows, and the run took the same
+343,734 cycles. By the reader's logic the fault can also start a frame out
+of step with the rotation, when the decision falls in a cycle without an
+offer, the next word lies in bank 0 and the reader has missed an offer
+before the start. The test checks the alignment of every start, but
+it has no stimulus that makes the reader miss an offer of a frame that has
+not started yet at N/2, and it does not check that a ready frame starts in
+the first cycle its rule allows. The test that closes this gap has not been
+written, so m53 stays in ``dv/mutants/pending.txt`` with that reason and
+``make mutants`` without the list fails on it.
+
+Equivalence proofs
+------------------
+
+A survivor is proved equivalent in one of two ways. An ``eqy``
+configuration, ``dv/mutants/eqy/<id>.eqy``, splits the product and the
+mutated copy at the nets they share and proves each partition alone. A
+SymbiYosys proof, ``dv/mutants/sby/<id>.sby``, runs k-induction
+(``smtbmc`` with Bitwuzla) on a sequential miter,
+``dv/mutants/sby/<id>_miter.sv``. For the miter the runner copies ``rtl/``
+twice, as ``gold`` and ``gate``, applies the fault to ``gate`` and renames
+the faulted module there with the suffix ``_mutant``, so that both copies
+can be read into one design. The miter holds reset in the first cycle,
+drives both copies from the same free inputs, and asserts in every later
+cycle that their outputs and their registers are equal. A register or an
+output that the fault may change while it is unused is compared only under
+the condition given in the table below. Comparing the registers makes an
+induction step of one cycle enough, so each proof ends in a few seconds to a
+few minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Miter
+     - Compared only
+     - Assumption
+     - Result
+   * - m31
+     - two ``mtm_gate_guard``
+     - everything always
+     - ``LineBelowLimit`` of the product copy
+     - proved at induction depth 8 in 60 CPU seconds; without the
+       assumption a difference 9 cycles after reset (88 CPU seconds)
+   * - m35
+     - two ``mtm_egress_ring``
+     - ``next_valid_q`` while a frame is active
+     - none
+     - proved at induction depth 4 in 2 CPU seconds; without the
+       condition a difference 2 cycles after reset
+   * - m52
+     - two ``mtm_egress_ring``
+     - ``known_q`` and ``ready_o`` while a frame is active
+     - none
+     - proved at induction depth 4 in 3 CPU seconds; without the
+       condition a difference 1 cycle after reset
+
+Each configuration also holds a ``loose`` task (``sby -f <id>.sby
+loose``), a bounded check from reset of the same miter built with
+``MTM_MITER_LOOSE``, which drops the condition or the assumption. Every
+loose task fails, so each condition is needed and the fault reaches the
+compared signals. The CPU seconds in the table are those of ``sby`` and its
+solvers, measured on the proof step of ``dv/mutants/run.py`` alone.
+
+m31 sets the line-rate count of ``mtm_gate_guard`` to zero where the
+product saturates it at ``LineFar``. ``eqy`` with the ``sat`` strategy on
+the guard alone (``dv/mutants/unproved/m31.eqy``, kept outside
+``dv/mutants/eqy/`` so that the runner does not take it) proves 223 of the
+224 partitions and fails on ``line_d``, whose partition takes ``line_q`` and
+the frame start as free inputs. The product guard asserts
+``LineBelowLimit``, that ``line_q`` never holds ``LineFar``. The saturation
+branch loads ``LineFar`` into ``line_q``, so it is taken only in a run that
+fires this assertion one cycle later. The miter of m31 takes
+``LineBelowLimit`` of the product copy as an assumption, and under it sby
+proves the two guards equivalent. The proof therefore holds only as far as
+the design's own invariant holds. The invariant is checked by its assertion
+in every simulation and is not proved here. The argument for it is that the
+count reaches ``LineFar`` only when about ten maximum frames are started
+ahead of the wire, while a port starts a frame only after the previous one
+has left. Without the assumption, the bounded check finds a difference 9
+cycles after reset, with a frame start in every cycle. m31 held the only
+waiver of the first draw, which this proof replaces.
+
+m35 sets ``next_valid_q`` when a frame is done or flushed, where the product
+clears it. Only ``chain_o`` reads the bit, through ``done``, which needs an
+active frame, and every entry of a frame clears the bit in both copies. The
+mutated bit therefore differs only while the ring reader is idle.
+
+m52 resets ``known_q`` to one. Every entry of a frame clears it, so it
+differs only before the first ring frame after reset, while no frame is
+active. In that time ``ready_o`` differs too. The egress reader takes
+``ready_o`` only in its ring state, which it asserts is held only while a
+frame is active (``a_ring_state_active``), so the difference never leaves
+the reader. The proof of m52 covers the ring reader, and the step from its
+outputs to the reader's rests on that assertion.
 
 Waivers
 -------
 
-m31 changes the saturation of the line-rate count in ``mtm_gate_guard``.
-The count reaches ``LineFar`` only when about ten maximum frames are started
-ahead of the wire, and a port starts a frame only after the previous one has
-left. Any run that reaches the branch fires ``LineBelowLimit`` in the
-unmutated guard, so no passing test can take it. The mutant sets the count
-to zero there instead, which fires ``LineAboveFloor`` one cycle later.
-
-An equivalence proof of m31 was tried with ``eqy`` on ``mtm_gate_guard``
-alone, with the product RTL as gold and the mutated copy as gate
-(``dv/mutants/unproved/m31.eqy``, kept outside ``dv/mutants/eqy/`` so that
-the runner does not take it). The ``sat`` strategy proved 223 of the 224
-partitions and failed on ``line_d``. That partition takes ``line_q`` and the
-frame start as free inputs, and from them the saturation branch is reached,
-so the two designs differ there. The branch is unreachable only because of
-how a port starts frames, which lies outside the guard, and ``eqy`` has no
-way to assume it. m31 therefore keeps its waiver, and the table holds one
-waived row.
-
-No row has an ``eqy`` configuration under ``dv/mutants/eqy/``, so the
-equivalence path of the runner has not proved any mutant.
+``dv/mutants/waivers.txt`` holds no row. A waiver gives the reason why no
+test can find a surviving mutant, and at most two rows may be waived.
