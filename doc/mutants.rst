@@ -457,7 +457,13 @@ makes with the rows named, with the wall-clock limit of a run raised from
 
 Both unfaulted runs passed. The unfaulted ``unit_egress`` run took 343,734
 cycles and 393 CPU seconds (1,002 s of wall time on the loaded machine), and
-a mutant that survives runs as long. Of the 20 rows, 14 are killed so far (5 by a testbench check, 8 by an RTL assertion, 1 by a cycle watchdog). m53 survives with a gap in the unit test (see Survivor). m45, m46, m35 and m52 were still running.
+a mutant that survives runs as long. Of the 20 rows, 17 are killed (7 by a testbench check, 9 by an RTL
+assertion, 1 by a cycle watchdog). m35 survives and is proved equivalent
+(see Equivalence proofs), and m53 survives with a gap in the unit test (see
+Survivor). m52 was stopped while its copy was being compiled, so it has not
+been run against its test. Its proof of equivalence passes on its own, and
+it stays in ``dv/mutants/pending.txt`` until it has been run. No row is
+waived.
 
 .. list-table::
    :header-rows: 1
@@ -466,7 +472,17 @@ a mutant that survives runs as long. Of the 20 rows, 14 are killed so far (5 by 
      - Value
      - Make target
    * - rows of the second draw killed, equivalent, survived, not run to the end
-     - 14, 0, 1, 4 of 20 (m34 and m36 in the first run)
+     - 17, 1, 1, 1 of 20 (m34 and m36 in the first run)
+     - ``make mutants``
+   * - kills by a testbench check, an RTL assertion, a cycle watchdog
+     - 7, 9, 1
+     - ``make mutants``
+   * - wall time of the call for 18 rows on 2 cores of a loaded machine
+     - 5,749 s
+     - ``make mutants``
+   * - CPU time of the call (user and system, all processes), with both
+       unit builds, both unfaulted runs and the proof of m35
+     - 4,621 s
      - ``make mutants``
 
 .. list-table::
@@ -492,7 +508,7 @@ a mutant that survives runs as long. Of the 20 rows, 14 are killed so far (5 by 
      - ``next_valid_d = 1'b0;``
      - ``next_valid_d = 1'b1;``
      - ``unit_egress``
-     - not run to the end
+     - survived, proved equivalent by sby
    * - m36
      - bankarray
      - ``mtm_bankarray.sv`` 55
@@ -562,14 +578,14 @@ a mutant that survives runs as long. Of the 20 rows, 14 are killed so far (5 by 
      - ``peek_sent_d = 1'b0;``
      - ``peek_sent_d = 1'b1;``
      - ``unit_egress``
-     - not run to the end
+     - killed, testbench check (ring stream, a written frame waited 21 cycles)
    * - m46
      - egress
      - ``mtm_egress_ring.sv`` 232
      - ``assign peek_o = peek;``
      - ``assign peek_o = '0;``
      - ``unit_egress``
-     - not run to the end
+     - killed, testbench check (ring stream, a written frame waited 21 cycles)
    * - m47
      - regs
      - ``mtm_regs.sv`` 534
@@ -611,7 +627,7 @@ a mutant that survives runs as long. Of the 20 rows, 14 are killed so far (5 by 
      - ``known_q <= 1'b0;``
      - ``known_q <= 1'b1;``
      - ``unit_egress``
-     - not run to the end
+     - not run to the end, proved equivalent by sby on its own
    * - m53
      - egress
      - ``mtm_egress_ring.sv`` 93
