@@ -457,13 +457,13 @@ makes with the rows named, with the wall-clock limit of a run raised from
 
 Both unfaulted runs passed. The unfaulted ``unit_egress`` run took 343,734
 cycles and 393 CPU seconds (1,002 s of wall time on the loaded machine), and
-a mutant that survives runs as long. Of the 20 rows, 17 are killed (7 by a testbench check, 9 by an RTL
-assertion, 1 by a cycle watchdog). m35 survives and is proved equivalent
-(see Equivalence proofs), and m53 survives with a gap in the unit test (see
-Survivor). m52 was stopped while its copy was being compiled, so it has not
-been run against its test. Its proof of equivalence passes on its own, and
-it stays in ``dv/mutants/pending.txt`` until it has been run. No row is
-waived.
+a mutant that survives runs as long. Of the 20 rows, 17 are killed (7 by a
+testbench check, 9 by an RTL assertion, 1 by a cycle watchdog). m35 survives
+and is proved equivalent (see Equivalence proofs), and m53 survives with a
+gap in the unit test (see Survivor). m52 was stopped while its copy was
+being compiled, so it has not been run against its test. Its proof of
+equivalence passes on its own, and it stays in ``dv/mutants/pending.txt``
+until it has been run. No row is waived.
 
 .. list-table::
    :header-rows: 1
@@ -693,14 +693,16 @@ few minutes.
      - two ``mtm_egress_ring``
      - ``next_valid_q`` while a frame is active
      - none
-     - proved at induction depth 4 in 2 CPU seconds; without the
-       condition a difference 2 cycles after reset
+     - proved at induction depth 4 in 2 CPU seconds, and again by the
+       runner after the survivor's run; without the condition a
+       difference 2 cycles after reset
    * - m52
      - two ``mtm_egress_ring``
      - ``known_q`` and ``ready_o`` while a frame is active
      - none
      - proved at induction depth 4 in 3 CPU seconds; without the
-       condition a difference 1 cycle after reset
+       condition a difference 1 cycle after reset; the row has not been
+       run against its test yet
 
 Each configuration also holds a ``loose`` task (``sby -f <id>.sby
 loose``), a bounded check from reset of the same miter built with
