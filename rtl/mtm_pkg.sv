@@ -43,6 +43,7 @@ package mtm_pkg;
   // queues, contexts and banks
   localparam int unsigned NumQueues = 2 * NumPorts;
   localparam int unsigned NumContexts = 2 * NumPorts;
+  localparam int unsigned NumAged = NumContexts + NumPorts;
   localparam int unsigned NumFixedBanks = NumQueues * FixedBanks;
   localparam int unsigned NumPoolBanks = NumBanks - NumFixedBanks;
   localparam int unsigned SegWords = FixedBanks * BankWords;
@@ -53,6 +54,7 @@ package mtm_pkg;
   localparam int unsigned PortW = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned QueueW = $clog2(NumQueues);
   localparam int unsigned CtxW = $clog2(NumContexts);
+  localparam int unsigned AgedW = $clog2(NumAged);
   localparam int unsigned BankW = $clog2(NumBanks);
   localparam int unsigned RowW = $clog2(BankWords);
   localparam int unsigned SegW = $clog2(SegWords);
@@ -65,6 +67,7 @@ package mtm_pkg;
   localparam int unsigned ITimeLsb = 6;
   localparam int unsigned AgeW = 10;
   localparam int unsigned ApbAddrW = 16;
+  localparam int unsigned ApbProtW = 3;
 
   // pool segments
   localparam int unsigned NumPoolSegs = NumPoolBanks / PoolSegBanks;
@@ -96,6 +99,7 @@ package mtm_pkg;
   typedef logic [NumPorts-1:0] portmap_t;
   typedef logic [QueueW-1:0] queue_t;
   typedef logic [CtxW-1:0] ctx_t;
+  typedef logic [AgedW-1:0] aged_t;
   typedef logic [BankW-1:0] bank_t;
   typedef logic [RowW-1:0] row_t;
   typedef logic [VposW-1:0] vpos_t;
@@ -417,11 +421,11 @@ package mtm_pkg;
   endfunction
 
   function automatic logic ring_claims(ring_size_e size, seg_t seg);
-    return int'(seg) + ring_banks(size) / PoolSegBanks >= NumPoolSegs;
+    return int'(seg) + (ring_banks(size) >> PoolSegShift) >= NumPoolSegs;
   endfunction
 
   function automatic bank_cmd_t ring_place(ring_size_e size, ring_vpos_t v);
-    bank_cmd_t cmd;
+    bank_cmd_t   cmd;
     int unsigned shift;
     shift = (size == RingHalf) ? RingShift - 1 : RingShift;
     cmd.en = 1'b1;
@@ -430,27 +434,28 @@ package mtm_pkg;
     return cmd;
   endfunction
 
-  // rotation phase counts cycles from the first cycle out of reset, modulo N
+  // rotation phase counts cycles from the first cycle out of reset, modulo N. The port sum wraps
+  // by itself because NumPorts is a power of two, which mtm_top and mtm_reserve check.
   function automatic ring_offer_t ring_offer(ring_size_e size, port_t phase, port_t egress);
     ring_offer_t offer;
-    int unsigned sum;
-    sum = (int'(phase) + int'(egress)) % NumPorts;
+    port_t sum;
+    sum   = phase + egress;
     offer = '0;
     if (size == RingFull) begin
       offer.valid = 1'b1;
       offer.bank  = ring_bank_t'(sum);
     end else if (size == RingHalf) begin
-      offer.valid = (sum % 2) == 0;
-      offer.bank  = ring_bank_t'((sum / 2) % (MaxRingBanks / 2));
+      offer.valid = !sum[0];
+      offer.bank  = ring_bank_t'({1'b0, sum} >> 1);
     end
     return offer;
   endfunction
 
   function automatic word_t ref_word(desc_t desc, ring_vpos_t v);
     ref_word_t word;
-    word.desc = RefDescBits'(desc);
+    word.desc  = RefDescBits'(desc);
     word.mcref = 1'b1;
-    word.vpos = RefVposBits'(v);
+    word.vpos  = RefVposBits'(v);
     return word_t'(word);
   endfunction
 
