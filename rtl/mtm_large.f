@@ -13,6 +13,7 @@ rtl/mtm_reserve_age.sv
 rtl/mtm_reserve_arb.sv
 rtl/mtm_reserve_sched.sv
 rtl/mtm_reserve_be.sv
+rtl/mtm_reserve_frontier.sv
 rtl/mtm_reserve.sv
 rtl/mtm_pool.sv
 rtl/mtm_bankarray.sv

@@ -51,119 +51,127 @@ module mtm_reserve
 );
 
   localparam age_t AgeMax = '1;
-
-  // the age matrix orders the write contexts and then the reference of each best-effort queue
-  localparam int unsigned NumAged = NumContexts + NumPorts;
   localparam int unsigned Writers = 2 * NumPorts;
 
+  // the ring port sum, the segment shift and the direct indexing by port need these layouts
+  if ((NumPorts & (NumPorts - 1)) != 0) begin : g_ports_check
+    $error("NumPorts must be a power of two");
+  end
+
+  if (PoolSegBanks != (1 << PoolSegShift)) begin : g_seg_check
+    $error("PoolSegBanks must be a power of two");
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_layout_check
+    localparam ctx_t BeCtx = ctx_of(ClassBestEffort, port_t'(p));
+    localparam queue_t BeQueue = queue_of(ClassBestEffort, port_t'(p));
+    localparam ctx_t SchedCtx = ctx_of(ClassScheduled, port_t'(p));
+    localparam queue_t SchedQueue = queue_of(ClassScheduled, port_t'(p));
+
+    if (BeCtx != ctx_t'(p) || BeQueue != queue_t'(p) || SchedCtx != ctx_t'(NumPorts + p) ||
+        SchedQueue != queue_t'(NumPorts + p))
+    begin : g_index
+      $error("best-effort contexts and queues must come first, in port order");
+    end
+  end
+
   // context state, indexed by ctx_of()
-  logic        [NumContexts-1:0]              active_d;
-  logic        [NumContexts-1:0]              active_q;
-  logic        [NumContexts-1:0]              done_d;
-  logic        [NumContexts-1:0]              done_q;
-  port_t       [NumContexts-1:0]              dest_d;
-  port_t       [NumContexts-1:0]              dest_q;
-  vpos_t       [NumContexts-1:0]              base_d;
-  vpos_t       [NumContexts-1:0]              base_q;
-  vpos_t       [NumContexts-1:0]              next_d;
-  vpos_t       [NumContexts-1:0]              next_q;
-  vpos_t       [NumContexts-1:0]              end_d;
-  vpos_t       [NumContexts-1:0]              end_q;
+  logic      [NumContexts-1:0]              active_d;
+  logic      [NumContexts-1:0]              active_q;
+  logic      [NumContexts-1:0]              done_d;
+  logic      [NumContexts-1:0]              done_q;
+  port_t     [NumContexts-1:0]              dest_d;
+  port_t     [NumContexts-1:0]              dest_q;
+  vpos_t     [NumContexts-1:0]              base_d;
+  vpos_t     [NumContexts-1:0]              base_q;
+  vpos_t     [NumContexts-1:0]              next_d;
+  vpos_t     [NumContexts-1:0]              next_q;
+  vpos_t     [NumContexts-1:0]              end_d;
+  vpos_t     [NumContexts-1:0]              end_q;
 
   // scheduled contexts only, indexed by ingress port
-  header_t     [   NumPorts-1:0]              final_hdr_d;
-  header_t     [   NumPorts-1:0]              final_hdr_q;
-  age_t        [   NumPorts-1:0]              age_d;
-  age_t        [   NumPorts-1:0]              age_q;
+  header_t   [   NumPorts-1:0]              final_hdr_d;
+  header_t   [   NumPorts-1:0]              final_hdr_q;
+  age_t      [   NumPorts-1:0]              age_d;
+  age_t      [   NumPorts-1:0]              age_q;
 
   // best-effort contexts only, indexed by ingress port
-  run_t        [   NumPorts-1:0]              first_run_d;
-  run_t        [   NumPorts-1:0]              first_run_q;
-  rsv_t        [   NumPorts-1:0]              split_d;
-  rsv_t        [   NumPorts-1:0]              split_q;
-  run_t        [   NumPorts-1:0]              second_run_d;
-  run_t        [   NumPorts-1:0]              second_run_q;
-  bank_cmd_t   [   NumPorts-1:0]              be_word_d;
-  bank_cmd_t   [   NumPorts-1:0]              be_word_q;
-  bank_cmd_t   [   NumPorts-1:0]              be_following;
-  logic        [   NumPorts-1:0]              ring_d;
-  logic        [   NumPorts-1:0]              ring_q;
+  run_t      [   NumPorts-1:0]              first_run_d;
+  run_t      [   NumPorts-1:0]              first_run_q;
+  rsv_t      [   NumPorts-1:0]              split_d;
+  rsv_t      [   NumPorts-1:0]              split_q;
+  run_t      [   NumPorts-1:0]              second_run_d;
+  run_t      [   NumPorts-1:0]              second_run_q;
+  bank_cmd_t [   NumPorts-1:0]              be_word_d;
+  bank_cmd_t [   NumPorts-1:0]              be_word_q;
+  bank_cmd_t [   NumPorts-1:0]              be_following;
+  logic      [   NumPorts-1:0]              ring_d;
+  logic      [   NumPorts-1:0]              ring_q;
 
   // pending reference of each best-effort queue
-  portmap_t                                   ref_pending_d;
-  portmap_t                                   ref_pending_q;
-  vpos_t       [   NumPorts-1:0]              ref_vpos_d;
-  vpos_t       [   NumPorts-1:0]              ref_vpos_q;
-  bank_cmd_t   [   NumPorts-1:0]              ref_cmd_d;
-  bank_cmd_t   [   NumPorts-1:0]              ref_cmd_q;
-  word_t       [   NumPorts-1:0]              ref_data_d;
-  word_t       [   NumPorts-1:0]              ref_data_q;
+  portmap_t                                 ref_pending_d;
+  portmap_t                                 ref_pending_q;
+  vpos_t     [   NumPorts-1:0]              ref_vpos_d;
+  vpos_t     [   NumPorts-1:0]              ref_vpos_q;
+  bank_cmd_t [   NumPorts-1:0]              ref_cmd_d;
+  bank_cmd_t [   NumPorts-1:0]              ref_cmd_q;
+  word_t     [   NumPorts-1:0]              ref_data_d;
+  word_t     [   NumPorts-1:0]              ref_data_q;
 
-  vpos_t       [  NumQueues-1:0]              rsv_ptr_d;
-  vpos_t       [  NumQueues-1:0]              rsv_ptr_q;
+  vpos_t     [  NumQueues-1:0]              rsv_ptr_d;
+  vpos_t     [  NumQueues-1:0]              rsv_ptr_q;
 
-  logic        [    NumAged-1:0][NumAged-1:0] older;
-  logic        [    NumAged-1:0]              aged_new;
-  logic        [NumContexts-1:0]              created;
-  port_t       [NumContexts-1:0]              created_dest;
-  vpos_t       [NumContexts-1:0]              created_base;
-  vpos_t       [NumContexts-1:0]              created_end;
+  logic      [    NumAged-1:0][NumAged-1:0] older;
+  logic      [    NumAged-1:0]              aged_new;
+  logic      [NumContexts-1:0]              created;
+  port_t     [NumContexts-1:0]              created_dest;
+  vpos_t     [NumContexts-1:0]              created_base;
+  vpos_t     [NumContexts-1:0]              created_end;
 
   // scheduled reservation
-  logic        [   NumPorts-1:0]              sched_free;
-  vpos_t       [   NumPorts-1:0]              sched_rsv_ptr;
-  vpos_t       [   NumPorts-1:0]              sched_release;
-  logic        [   NumPorts-1:0]              sched_accept;
-  vpos_t       [   NumPorts-1:0]              sched_base;
-  vpos_t       [   NumPorts-1:0]              sched_end;
-  vpos_t       [   NumPorts-1:0]              sched_rsv_ptr_next;
+  logic      [   NumPorts-1:0]              sched_free;
+  vpos_t     [   NumPorts-1:0]              sched_rsv_ptr;
+  vpos_t     [   NumPorts-1:0]              sched_release;
+  logic      [   NumPorts-1:0]              sched_accept;
+  vpos_t     [   NumPorts-1:0]              sched_base;
+  vpos_t     [   NumPorts-1:0]              sched_end;
+  vpos_t     [   NumPorts-1:0]              sched_rsv_ptr_next;
 
   // best-effort reservation
-  vpos_t       [   NumPorts-1:0]              be_rsv_ptr;
-  vpos_t       [   NumPorts-1:0]              be_release;
-  logic                                       be_commit;
-  port_t                                      be_commit_port;
-  port_t                                      be_commit_dest;
-  vpos_t                                      be_commit_base;
-  vpos_t                                      be_commit_end;
-  run_t                                       be_commit_first;
-  rsv_t                                       be_commit_split;
-  run_t                                       be_commit_second;
-  logic                                       be_commit_ring;
-  portmap_t                                   ref_commit;
-  bank_cmd_t   [   NumPorts-1:0]              ref_place;
-  word_t                                      ref_word_new;
-  logic        [   NumPorts-1:0]              be_writer;
+  vpos_t     [   NumPorts-1:0]              be_rsv_ptr;
+  vpos_t     [   NumPorts-1:0]              be_release;
+  logic                                     be_commit;
+  port_t                                    be_commit_port;
+  port_t                                    be_commit_dest;
+  vpos_t                                    be_commit_base;
+  vpos_t                                    be_commit_end;
+  run_t                                     be_commit_first;
+  rsv_t                                     be_commit_split;
+  run_t                                     be_commit_second;
+  logic                                     be_commit_ring;
+  portmap_t                                 ref_commit;
+  bank_cmd_t [   NumPorts-1:0]              ref_place;
+  word_t                                    ref_word_new;
+  logic      [   NumPorts-1:0]              be_writer;
 
   // writes
-  ctx_t        [   NumPorts-1:0]              wr_ctx;
-  queue_t      [   NumPorts-1:0]              wr_queue;
-  vpos_t       [   NumPorts-1:0]              wr_vpos;
-  bank_cmd_t   [   NumPorts-1:0]              wr_place;
-  logic        [   NumPorts-1:0]              wr_live;
-  logic        [   NumPorts-1:0]              wr_ring;
-  logic        [    Writers-1:0]              writer_live;
-  bank_t       [    Writers-1:0]              writer_bank;
-  int unsigned                                writer_entry       [Writers];
-  logic        [    Writers-1:0][Writers-1:0] writer_older;
-  logic        [    Writers-1:0]              writer_grant;
-  logic        [   NumPorts-1:0]              wr_grant;
-  portmap_t                                   ref_grant;
-  logic        [NumContexts-1:0]              ctx_grant;
+  ctx_t      [   NumPorts-1:0]              wr_ctx;
+  queue_t    [   NumPorts-1:0]              wr_queue;
+  vpos_t     [   NumPorts-1:0]              wr_vpos;
+  bank_cmd_t [   NumPorts-1:0]              wr_place;
+  logic      [   NumPorts-1:0]              wr_live;
+  logic      [   NumPorts-1:0]              wr_ring;
+  logic      [    Writers-1:0]              writer_live;
+  bank_t     [    Writers-1:0]              writer_bank;
+  aged_t     [    Writers-1:0]              writer_entry;
+  logic      [    Writers-1:0][Writers-1:0] writer_older;
+  logic      [    Writers-1:0]              writer_grant;
+  logic      [   NumPorts-1:0]              wr_grant;
+  portmap_t                                 ref_grant;
+  logic      [NumContexts-1:0]              ctx_grant;
 
-  // frontier and head writer
-  logic        [    NumAged-1:0]              entry_valid;
-  queue_t      [    NumAged-1:0]              entry_queue;
-  vpos_t       [    NumAged-1:0]              entry_next;
-  vpos_t       [    NumAged-1:0]              entry_base;
-  logic        [    NumAged-1:0]              oldest;
-  logic        [  NumQueues-1:0][NumAged-1:0] oldest_of;
-  logic        [  NumQueues-1:0]              has_writer;
-  vpos_t       [  NumQueues-1:0]              writer_next;
-  vpos_t       [  NumQueues-1:0]              writer_base;
-  logic        [   NumPorts-1:0]              ring_oldest;
-  logic                                       ring_writer;
-  vpos_t                                      ring_writer_base;
+  // frontier
+  logic      [  NumQueues-1:0]              has_writer;
 
   function automatic class_e class_of(int unsigned ctx);
     return (ctx >= NumPorts) ? ClassScheduled : ClassBestEffort;
@@ -171,6 +179,16 @@ module mtm_reserve
 
   function automatic port_t port_of(int unsigned ctx);
     return port_t'(ctx % NumPorts);
+  endfunction
+
+  // ring banks sit at the top of the array
+  function automatic logic in_ring(ring_size_e size, bank_t bank);
+    return int'(bank) >= NumBanks - int'(ring_banks(size));
+  endfunction
+
+  // best-effort room, the fixed segment and the pool segments held
+  function automatic int room_limit(seg_count_t held);
+    return SegWords + PoolSegWords * int'(held);
   endfunction
 
   // word placement in the two runs of a best-effort frame
@@ -323,10 +341,10 @@ module mtm_reserve
     for (int unsigned p = 0; p < NumPorts; p++) begin
       writer_live[p] = wr_live[p];
       writer_bank[p] = wr_place[p].bank;
-      writer_entry[p] = int'(wr_ctx[p]);
+      writer_entry[p] = aged_t'(wr_ctx[p]);
       writer_live[NumPorts+p] = ref_pending_q[p];
       writer_bank[NumPorts+p] = ref_cmd_q[p].bank;
-      writer_entry[NumPorts+p] = NumContexts + p;
+      writer_entry[NumPorts+p] = aged_t'(NumContexts + p);
     end
     for (int unsigned w = 0; w < Writers; w++) begin
       for (int unsigned o = 0; o < Writers; o++) begin
@@ -504,94 +522,28 @@ module mtm_reserve
     end
   end
 
-  // oldest outstanding write of each queue, a context or a pending reference
-  always_comb begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      entry_valid[c] = active_q[c] && !(class_of(c) == ClassBestEffort && ring_q[port_of(c)]);
-      entry_queue[c] = queue_of(class_of(c), dest_q[c]);
-      entry_next[c]  = next_q[c];
-      entry_base[c]  = base_q[c];
-    end
-    for (int unsigned d = 0; d < NumPorts; d++) begin
-      entry_valid[NumContexts+d] = ref_pending_q[d];
-      entry_queue[NumContexts+d] = queue_of(ClassBestEffort, port_t'(d));
-      entry_next[NumContexts+d]  = ref_vpos_q[d];
-      entry_base[NumContexts+d]  = ref_vpos_q[d];
-    end
-
-    for (int unsigned e = 0; e < NumAged; e++) begin
-      oldest[e] = entry_valid[e];
-      for (int unsigned o = 0; o < NumAged; o++) begin
-        if (o != e && entry_valid[o] && entry_queue[o] == entry_queue[e] && older[o][e]) begin
-          oldest[e] = 1'b0;
-        end
-      end
-    end
-
-    // one AND-OR per queue, so that no entry waits on the entries before it
-    has_writer  = '0;
-    writer_next = '0;
-    writer_base = '0;
-    for (int unsigned q = 0; q < NumQueues; q++) begin
-      for (int unsigned e = 0; e < NumAged; e++) begin
-        oldest_of[q][e] = oldest[e] && (entry_queue[e] == queue_t'(q));
-        has_writer[q] |= oldest_of[q][e];
-        writer_next[q] |= {VposW{oldest_of[q][e]}} & entry_next[e];
-        writer_base[q] |= {VposW{oldest_of[q][e]}} & entry_base[e];
-      end
-    end
-
-    for (int unsigned q = 0; q < NumQueues; q++) begin
-      frontier_o[q] = has_writer[q] ? writer_next[q] : rsv_ptr_q[q];
-    end
-  end
-
-  // ring frontier: header of the oldest ring frame still being written
-  always_comb begin
-    ring_writer = 1'b0;
-    ring_writer_base = '0;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      ring_oldest[p] = active_q[ctx_of(ClassBestEffort, port_t'(p))] && ring_q[p];
-      for (int unsigned o = 0; o < NumPorts; o++) begin
-        if (o != p && active_q[ctx_of(
-                ClassBestEffort, port_t'(o)
-            )] && ring_q[o] && older[int'(ctx_of(
-                ClassBestEffort, port_t'(o)
-            ))][int'(ctx_of(
-                ClassBestEffort, port_t'(p)
-            ))]) begin
-          ring_oldest[p] = 1'b0;
-        end
-      end
-      if (ring_oldest[p]) begin
-        ring_writer = 1'b1;
-        ring_writer_base |= base_q[ctx_of(ClassBestEffort, port_t'(p))];
-      end
-    end
-    ring_frontier_o = ring_writer ? ring_vpos_t'(ring_writer_base) : ring_rsv_i;
-  end
-
-  // head writer of each scheduled queue
-  always_comb begin
-    head_status_o = '0;
-    for (int unsigned d = 0; d < NumPorts; d++) begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (oldest_of[queue_of(
-                ClassScheduled, port_t'(d)
-            )][int'(ctx_of(
-                ClassScheduled, port_t'(p)
-            ))]) begin
-          head_status_o[d].valid = 1'b1;
-          head_status_o[d].base |= base_q[ctx_of(ClassScheduled, port_t'(p))];
-          head_status_o[d].done |= done_q[ctx_of(ClassScheduled, port_t'(p))];
-          if (done_q[ctx_of(ClassScheduled, port_t'(p))]) begin
-            head_status_o[d].final_hdr |= final_hdr_q[p];
-          end
-          head_status_o[d].age |= age_q[p];
-        end
-      end
-    end
-  end
+  mtm_reserve_frontier u_frontier (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .older_i        (older),
+      .active_i       (active_q),
+      .done_i         (done_q),
+      .dest_i         (dest_q),
+      .base_i         (base_q),
+      .next_i         (next_q),
+      .ring_i         (ring_q),
+      .final_hdr_i    (final_hdr_q),
+      .age_i          (age_q),
+      .ref_pending_i  (ref_pending_q),
+      .ref_vpos_i     (ref_vpos_q),
+      .rsv_ptr_i      (rsv_ptr_q),
+      .release_i      (release_i),
+      .ring_rsv_i     (ring_rsv_i),
+      .has_writer_o   (has_writer),
+      .frontier_o     (frontier_o),
+      .ring_frontier_o(ring_frontier_o),
+      .head_status_o  (head_status_o)
+  );
 
   assign rsv_ptr_o = rsv_ptr_q;
 
@@ -618,9 +570,7 @@ module mtm_reserve
                 vpos_t'(wr_vpos[p] - release_i[wr_queue[p]]) <
                 vpos_t'(rsv_ptr_q[wr_queue[p]] - release_i[wr_queue[p]]))
     `MTM_ASSERT(RingWriteInRing,
-                wr_gnt_o[p] && wr_ring[p] |-> int'(wr_cmd_o[p].bank) >= NumBanks - int'(ring_banks(
-                    ring_size_i
-                )))
+                wr_gnt_o[p] && wr_ring[p] |-> in_ring(ring_size_i, wr_cmd_o[p].bank))
     `MTM_ASSERT(
         RingWriteBeforeRsvPtr,
         wr_gnt_o[p] && wr_ring[p] |-> ring_vpos_t'(ring_rsv_i - ring_vpos_t'(wr_vpos[p])) != '0)
@@ -634,15 +584,14 @@ module mtm_reserve
     `MTM_ASSERT(ReferenceWordKnown, ref_pending_q[p] |-> !$isunknown({ref_cmd_q[p], ref_data_q[p]}))
   end
 
-  `MTM_ASSERT(RingSizeSteadyWhileWriting, (ring_q & active_q[NumPorts-1:0]) != '0 |=> $stable
-                                          (ring_size_i))
+  logic ring_writing;
+  assign ring_writing = |(ring_q & active_q[NumPorts-1:0]);
+  `MTM_ASSERT(RingSizeSteadyWhileWriting, ring_writing |=> $stable(ring_size_i))
 
   for (genvar q = 0; q < NumQueues; q++) begin : gen_check_queue
     if (q < NumPorts) begin : gen_best_effort
-      `MTM_ASSERT(
-          RoomNeverNegative,
-          int'(vpos_t'(rsv_ptr_q[q] - release_i[q])) <=
-          SegWords + PoolSegWords * int'(pool_held_i[q]))
+      `MTM_ASSERT(RoomNeverNegative, int'(vpos_t'(rsv_ptr_q[q] - release_i[q])) <= room_limit(
+                  pool_held_i[q]))
     end else begin : gen_scheduled
       `MTM_ASSERT(RoomNeverNegative, vpos_t'(rsv_ptr_q[q] - release_i[q]) <= vpos_t'(SegWords))
     end
@@ -650,53 +599,21 @@ module mtm_reserve
                 vpos_t'(rsv_ptr_q[q] - frontier_o[q]) <= vpos_t'(rsv_ptr_q[q] - release_i[q]))
     `MTM_ASSERT(ReleaseNotPastFrontier,
                 vpos_t'(frontier_o[q] - release_i[q]) <= vpos_t'(rsv_ptr_q[q] - release_i[q]))
-    `MTM_ASSERT(ReleaseNotPastWriter,
-                has_writer[q] |->
-                vpos_t'(writer_base[q] - release_i[q]) <= vpos_t'(rsv_ptr_q[q] - release_i[q]))
   end
 
-`ifndef SYNTHESIS
-  // pool segments held by each queue, kept here only to check the writes
-  logic [NumPorts-1:0][NumPoolSegs-1:0] holds_q;
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_check_place
+    bank_cmd_t frame_word;
+    bank_cmd_t ring_word;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      holds_q <= '0;
-    end else begin
-      for (int unsigned q = 0; q < NumPorts; q++) begin
-        if (be_read_evt_i[q].seg_free) begin
-          holds_q[q][be_read_evt_i[q].seg] <= 1'b0;
-        end
-        if (pool_idle_free_o[q]) begin
-          holds_q[q][pool_idle_seg_o[q]] <= 1'b0;
-        end
-      end
-      if (pool_grant_o) begin
-        holds_q[pool_grant_port_o][pool_free_seg_i] <= 1'b1;
-      end
-    end
-  end
+    assign frame_word = frame_place(
+        dest_q[p], first_run_q[p], split_q[p], second_run_q[p], base_q[p], wr_vpos[p]
+    );
+    assign ring_word = ring_place(ring_size_i, ring_vpos_t'(wr_vpos[p]));
 
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_check_held
-    seg_t write_seg;
-    assign write_seg = seg_t'((wr_cmd_o[p].bank - bank_t'(NumFixedBanks)) >> PoolSegShift);
-    seg_t ref_seg;
-    assign ref_seg = seg_t'((ref_cmd_q[p].bank - bank_t'(NumFixedBanks)) >> PoolSegShift);
-    `MTM_ASSERT(WriteInHeldSegment,
-                wr_gnt_o[p] && !wr_ring[p] && wr_cmd_o[p].bank >= bank_t'(NumFixedBanks) |->
-                holds_q[dest_q[p]][write_seg])
-    `MTM_ASSERT(ReferenceInHeldSegment,
-                ref_grant[p] && ref_cmd_q[p].bank >= bank_t'(NumFixedBanks) |-> holds_q[p][ref_seg])
     `MTM_ASSERT(BestEffortWordPlaced,
                 wr_live[p] && wr_req_i[p].cls == ClassBestEffort && !ring_q[p] |->
-                be_word_q[p] == frame_place(
-                    dest_q[p], first_run_q[p], split_q[p], second_run_q[p], base_q[p], wr_vpos[p]
-                ))
-    `MTM_ASSERT(RingWordPlaced,
-                wr_live[p] && wr_ring[p] |-> be_word_q[p] == ring_place(
-                    ring_size_i, ring_vpos_t'(wr_vpos[p])
-                ))
+                be_word_q[p] == frame_word)
+    `MTM_ASSERT(RingWordPlaced, wr_live[p] && wr_ring[p] |-> be_word_q[p] == ring_word)
   end
-`endif
 
 endmodule

@@ -3,7 +3,7 @@ source [file join [file dirname [info script]] map.tcl]
 
 set out_dir [lindex $argv 0]
 set top [lindex $argv 1]
-set subunits {mtm_reserve_be mtm_reserve_sched mtm_reserve_age mtm_reserve_arb
+set subunits {mtm_reserve_be mtm_reserve_sched mtm_reserve_age mtm_reserve_arb mtm_reserve_frontier
   mtm_egress_reader mtm_egress_ring mtm_egress_runs mtm_egress_fifo mtm_egress_out
   mtm_ingress_ctfifo mtm_ingress_staging
   mtm_gate_store mtm_gate_check mtm_gate_resolve mtm_gate_exec mtm_gate_guard}

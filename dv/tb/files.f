@@ -7,6 +7,7 @@ dv/formal/mtm_check_pkg.sv
 dv/formal/mtm_core_checker.sv
 dv/formal/mtm_ring_checker.sv
 dv/formal/mtm_core_bind.sv
+dv/tb/mtm_reserve_checker.sv
 dv/tb/cover/mtm_cover_reserve_be.sv
 dv/tb/cover/mtm_cover_pool.sv
 dv/tb/cover/mtm_cover_gate_exec.sv
