@@ -1,5 +1,9 @@
+`include "mtm_assert.svh"
+
 module mtm_top
   import mtm_pkg::*;
+  import mtm_gate_pkg::NsW;
+  import mtm_gate_pkg::FracW;
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -21,15 +25,20 @@ module mtm_top
     input  logic      [ApbAddrW-1:0] paddr_i,
     input  word_t                    pwdata_i,
     input  keep_t                    pstrb_i,
-    input  logic      [         2:0] pprot_i,
+    input  logic      [ApbProtW-1:0] pprot_i,
     output logic                     pready_o,
     output word_t                    prdata_o,
     output logic                     pslverr_o,
-    input  logic      [        63:0] time_ns_i,
-    input  logic      [         7:0] time_frac_i
+    input  logic      [     NsW-1:0] time_ns_i,
+    input  logic      [   FracW-1:0] time_frac_i
 );
 
   logic rst_n;
+
+  // the ring port sum wraps by itself
+  if ((NumPorts & (NumPorts - 1)) != 0) begin : g_ports_check
+    $error("NumPorts must be a power of two");
+  end
 
   // configuration
   stream_cfg_t [NumStreams-1:0] stream_cfg;
@@ -329,5 +338,33 @@ module mtm_top
         .tx_start_i(tx_start[p])
     );
   end
+
+  // input pins
+  `MTM_ASSERT_KNOWN(ResetKnown, rst_ni, clk_i, 1'b1)
+  `MTM_ASSERT_KNOWN(IngressValidKnown, s_axis_tvalid_i, clk_i, rst_n)
+  `MTM_ASSERT_KNOWN(EgressReadyKnown, m_axis_tready_i, clk_i, rst_n)
+  `MTM_ASSERT_KNOWN(SelectKnown, psel_i, clk_i, rst_n)
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check_ingress
+    `MTM_ASSERT(IngressBeatKnown,
+                s_axis_tvalid_i[p] |-> !$isunknown(
+                    {s_axis_tdata_i[p], s_axis_tkeep_i[p], s_axis_tlast_i[p], s_axis_tuser_i[p]}
+                ),
+                clk_i, rst_n)
+  end
+
+  // APB4 requester
+  logic [ApbAddrW+WordBits+WordBytes+ApbProtW:0] apb_request;
+  assign apb_request = {pwrite_i, paddr_i, pwdata_i, pstrb_i, pprot_i};
+
+  `MTM_ASSERT(ApbEnableInSelect, penable_i |-> psel_i, clk_i, rst_n)
+  `MTM_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_n)
+  `MTM_ASSERT(ApbAccessUntilReady, psel_i && penable_i && !pready_o |=> psel_i && penable_i, clk_i,
+              rst_n)
+  `MTM_ASSERT(ApbRequestSteady, psel_i && !(penable_i && pready_o) |=> $stable(apb_request), clk_i,
+              rst_n)
+  `MTM_ASSERT(ApbRequestKnown, psel_i |-> !$isunknown({penable_i, pwrite_i, paddr_i, pprot_i}),
+              clk_i, rst_n)
+  `MTM_ASSERT(ApbWriteKnown, psel_i && pwrite_i |-> !$isunknown({pwdata_i, pstrb_i}), clk_i, rst_n)
 
 endmodule
