@@ -4,11 +4,11 @@ module mtm_gate_timebase
   import mtm_pkg::*;
   import mtm_gate_pkg::*;
 (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic     [NsW-1:0] time_ns_i,
-    input  logic     [    7:0] time_frac_i,
-    output gate_tb_t           tb_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic     [  NsW-1:0] time_ns_i,
+    input  logic     [FracW-1:0] time_frac_i,
+    output gate_tb_t             tb_o
 );
 
   localparam int unsigned SinceW = $clog2(GateDelay + 2);
