@@ -126,10 +126,6 @@ module mtm_ingress_staging
   logic last_take;
   logic buf_drained;
 
-  // multicast acceptance is not used until the ring lands
-  logic unused_accepted;
-  assign unused_accepted = ^be_rsv_rsp_i.accepted;
-
   logic unused_desc_pad;
   assign unused_desc_pad = ^desc_rdata[DescRamWidth-1:DescBits];
 
