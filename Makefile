@@ -27,8 +27,11 @@ ifneq ($(filter all test,$(or $(MAKECMDGOALS),all)),)
 MAKEFLAGS += -j4 --output-sync=target
 endif
 
-# lint: verilator -Wall and slang on each shipped build
+# lint: Verible format of every RTL file, then verilator -Wall and slang on each shipped build
 lint:
+	@status=0; for file in rtl/*.sv rtl/*.svh; do \
+	  verible-verilog-format --verify $$file || status=1; \
+	done; exit $$status
 	$(VERILATOR_LINT) -f $(RTL_LARGE) --top-module mtm_top
 	$(VERILATOR_LINT) -f $(RTL_SMALL) --top-module mtm_top
 	for top in mtm_reserve mtm_bankarray mtm_egress; do \
