@@ -71,7 +71,7 @@ The test command, which CI runs, is
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the large, small and formal builds, waivers in `rtl/lint/verilator.vlt` |
+| `make lint` | `verible-verilog-format --verify` on every SystemVerilog file of `rtl/`, then Verilator `-Wall` and slang on the large, small and formal builds, waivers in `rtl/lint/verilator.vlt` |
 | `make test` | every unit testbench, every top-level test and the header check (`dv/run_tests.py`), with assertions on and random initial state |
 | `make elab` | Yosys reads both product builds and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the 50 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit testbench (`doc/mutants.rst`); with `MUTANTS_PENDING=FILE` the rows listed in FILE with their reason are left out |
