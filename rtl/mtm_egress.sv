@@ -105,7 +105,13 @@ module mtm_egress
   vpos_t be_frontier_q;
   vpos_t sched_frontier_q;
   ring_vpos_t ring_frontier_q;
+  head_status_t head_status_aged;
   head_status_t head_status_q;
+
+  always_comb begin
+    head_status_aged = head_status_i;
+    head_status_aged.age = age_inc(head_status_i.age);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,8 +123,7 @@ module mtm_egress
       be_frontier_q <= be_frontier_i;
       sched_frontier_q <= sched_frontier_i;
       ring_frontier_q <= ring_frontier_i;
-      head_status_q <= head_status_i;
-      head_status_q.age <= age_inc(head_status_i.age);
+      head_status_q <= head_status_aged;
     end
   end
 
