@@ -6,6 +6,7 @@ module tb_mtm_egress;
   localparam int AgeLimit = (1 << AgeW) - 1;
   localparam int MaxCycles = 600000;
   localparam int ReopenLatency = 8;
+  localparam int FreeLatency = 8;
   localparam int RandomFrames = 120;
   localparam int PoolWords = PoolSegBanks * BankWords;
 
@@ -953,6 +954,13 @@ module tb_mtm_egress;
     end
   endtask
 
+  // scheduled start behind a busy egress on an open gate, by the later of reserve and last beat
+  function automatic int busy_start(frame_c f);
+    int after_end;
+    after_end = last_handshake + FreeLatency;
+    return (after_end > f.c0 + int'(CtLatency)) ? after_end : f.c0 + int'(CtLatency);
+  endfunction
+
   task automatic check_beat();
     frame_c f;
     int words;
@@ -1004,9 +1012,9 @@ module tb_mtm_egress;
                  f.start_at);
         end
         StartAfterPrevious:
-        if (frame_first_valid != last_handshake + 1) begin
-          $fatal(1, "frame %0d: first tvalid in cycle %0d, previous ended %0d", f.id,
-                 frame_first_valid, last_handshake);
+        if (frame_first_valid != busy_start(f)) begin
+          $fatal(1, "frame %0d: first tvalid in cycle %0d, previous ended %0d, want %0d", f.id,
+                 frame_first_valid, last_handshake, busy_start(f));
         end
         StartNotBefore:
         if (frame_first_valid < f.start_at) begin
@@ -1177,10 +1185,13 @@ module tb_mtm_egress;
     watch_bank = -1;
   endtask
 
-  // a scheduled frame due while a long best-effort frame is on the wire follows it directly
+  // a scheduled frame due while a long best-effort frame is on the wire follows its last beat by
+  // FreeLatency cycles
   task automatic test_busy();
     frame_c be;
+    frame_c ahead;
     frame_c f;
+    frame_c next;
     int c0;
     be = plan_be(cycle + 2, 1000);
     expect_frame(be, StartAny, 0);
@@ -1189,6 +1200,33 @@ module tb_mtm_egress;
     expect_frame(f, StartAfterPrevious, 0);
     drain();
     if (f.first_valid <= c0 + int'(CtLatency)) $fatal(1, "busy case started early");
+
+    // The reader takes the next best-effort frame once the words of the first are read, about
+    // 17 beats before its end. A scheduled frame reserved after that puts it back.
+    be = plan_be(cycle + 2, 1000);
+    ahead = plan_be(be.last_write + 1, 300);
+    expect_frame(be, StartAny, 0);
+    watch_bank = place_bank[vmask(ahead.base)];
+    watch_row = place_row[vmask(ahead.base)];
+    watch_reads = 0;
+    while (!(in_frame && expected[0] == be && beat_index >= (be.len + 3) / 4 - 10)) wait_cycles(1);
+    if (watch_reads != 1) $fatal(1, "frame not read ahead before the scheduled reservation");
+    c0 = cycle + 3;
+    f  = plan_sched(c0, 200, 1522, 3, 0, 1'b0, 0, 0);
+    expect_frame(f, StartAfterPrevious, 0);
+    expect_frame(ahead, StartAny, 0);
+    drain();
+    watch_bank = -1;
+    if (watch_reads != 2) $fatal(1, "frame read ahead: header read %0d times, want 2", watch_reads);
+
+    // scheduled behind scheduled, the second header read while the first is on the port
+    c0 = cycle + 3;
+    f = plan_sched(c0, 1000, 1522, 3, 0, 1'b0, 0, 0);
+    expect_frame(f, StartExact, c0 + int'(CtLatency));
+    next = plan_sched(f.last_write + 3, 100, 1522, 40, 0, 1'b0, 0, 0);
+    expect_frame(next, StartAfterPrevious, 0);
+    drain();
+    if (next.first_valid <= next.c0 + int'(CtLatency)) $fatal(1, "second frame not held by the first");
   endtask
 
   // first beat after the scheduled gate opens in cycle g on an idle egress
