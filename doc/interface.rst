@@ -444,9 +444,10 @@ written, except the unused reserved words of scheduled
 frames. A scheduled frame stays outstanding until its final header is
 written. The egress never reads at or past the frontier.
 
-Each egress takes the frontiers of its two queues, the ring frontier and the
-state of its scheduled queue's head writer into registers, and decides its reads
-from the values of the cycle before. A word written in cycle w can therefore be
+Each egress takes the frontiers of its two queues, the ring frontier, the
+reservation position of its scheduled queue and the state of that queue's head
+writer into registers, and decides its reads from the values of the cycle
+before. A word written in cycle w can therefore be
 read from cycle w + 2 on, and a ring frame is judged complete by the ring
 frontier of the cycle before. The start check of Scheduled frames is the
 exception, as it uses the frontier of the decision cycle.
@@ -708,10 +709,11 @@ While a complete best-effort frame waits at the head of an idle egress, the
 egress asks the guard band about it in every cycle, except in the two cycles
 after a frame start. It presents the frame's first beat in cycle c + 2, where c
 is the first cycle whose query is answered with a fit, so a frame starts in the
-first cycle of a window in which it fits. A best-effort frame whose first beat
-is presented in cycle s goes before every scheduled frame that was not yet
-waiting with its gate open in cycle s - 2. A query presented in a cycle in
-which a scheduled frame waits with its gate open is void.
+first cycle of a window in which it fits. A scheduled frame reserved in cycle R
+(see Scheduled frames) counts as waiting from cycle R + 2 on, in every cycle in
+which its gate is open. A best-effort frame whose first beat is presented in
+cycle s goes before every scheduled frame that was not yet waiting in cycle
+s - 2. A query presented in a cycle in which a scheduled frame waits is void.
 
 Best-effort reads from the pool
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -832,19 +834,32 @@ Scheduled frames
 
 Let R be the cycle in which a scheduled frame is reserved. R is c0 + 1, where
 c0 is the cycle its first ingress beat is accepted, unless the frame waited
-behind its port's previous scheduled frame (see Write path). A scheduled frame
-starts cut-through at a fixed time after R. Its first beat is presented in
-cycle
+behind its port's previous scheduled frame (see Write path). Let E be the
+cycle in which the MAC takes the last beat of the frame before it on the port,
+of either class. A scheduled frame starts cut-through at a fixed time after the
+later of R and E. Its first beat is presented in the first cycle s that is at
+or after max(R + 10, E + 8) and in which the scheduled gate has been open in
+every cycle from s - 8 to s - 1, provided that no earlier frame of its queues
+is pending, ``EGRESS_EN`` is set and the start check passes. While the gate
+stays open this is the cycle
 
-    max(R + 10, g + 8)
+    max(R + 10, E + 8, g + 8)
 
 where g is the first cycle of the scheduled gate's current open window (the
 first cycle of a run of cycles whose gate time lies in an open scheduled
-window), provided that in the cycle before, the egress is idle, no earlier
-frame of its queues is pending, ``EGRESS_EN`` is set and the start check
-passes. For a frame reserved while its gate is open and its egress idle, the
-first beat therefore comes exactly 11 cycles after its first ingress beat,
-whatever the arrival phase.
+window). When the gate closes before s, the frame waits for the next open
+window and starts in its eighth cycle or later by the same rule. For a frame
+reserved while its gate is open and after the frame before it has ended (E at
+most R + 2), the first beat therefore comes exactly 11 cycles after its first
+ingress beat, whatever the arrival phase.
+
+The 8 cycles after E hold for a frame that waited behind a busy egress, a
+best-effort frame still on the wire or the scheduled frame before it. They
+cover a header and first word read from nothing, which the egress needs when
+it puts back a best-effort frame that it had read ahead. The start is
+therefore the same whatever the egress had read ahead, and a scheduled frame
+whose header was read while the frame before it was on the wire also starts
+in cycle E + 8.
 
 The start check protects the egress from overtaking a slow writer. It passes
 when the frame is complete or when at decision age a (cycles since R + 1) the
