@@ -400,3 +400,95 @@ scheduled frame still uses the frontier of its own cycle, so its rule is
 unchanged. With the frontier and the head writer equally late, an open header
 always comes back while its writer is the head writer, so the header re-read
 of the reader was removed and is now an assertion.
+
+Egress port budgets
+-------------------
+
+Timed alone against the port budgets of ``syn/mtm_top.sdc``, every egress
+instance missed its input budget. The worst path ran from
+``sched_rsv_ptr_i`` through the decision to put back a best-effort frame for
+a waiting scheduled frame, which steers the read position, the release
+position, the descriptor queue and the run logic in the same cycle.
+
+The egress now takes the scheduled reservation pointer into a register, as it
+does the frontiers. The registered pointer shows a new frame in the same cycle
+as the registered frontier, so the frame's header is read in the same cycle
+as before and the scheduled latency is unchanged. A scheduled frame now
+counts as waiting one cycle later, from cycle R + 2, which the interface
+specification states in the section Best-effort frames.
+
+The figures below come from the steps of ``make synth`` run for the 16
+egress instances only: the read step, ``syn/synth_units.py --only egress``
+and ``syn/sta_units.py`` with ``syn/sta_unit.tcl``. Each instance was mapped
+on its own. The full ``make synth`` has not been run on this version.
+
+.. list-table:: Worst slack of the egress instances alone, before and after
+   the register (steps of ``make synth``)
+   :header-rows: 1
+
+   * - Budget
+     - Before (ns)
+     - After (ns)
+   * - Input to register
+     - -2.713 (``g_egress[7]``, ``sched_rsv_ptr_i[3]`` to
+       ``u_reader/be_idle_o_reg``)
+     - -1.748 (``g_egress[10]``, ``rd_data_i[0]`` to
+       ``u_reader/u_runs/data_run_o[23]_reg``)
+   * - Register to output
+     - 7.124
+     - 7.121
+   * - Input to output
+     - 1.770 (``m_tready_i`` to ``tx_start_o``)
+     - 1.837 (``m_tready_i`` to ``tx_start_o``)
+
+The path from ``m_axis_tready_i`` to the gate's ``tx_start_i`` passes
+through the egress in at most 1.288 ns, 8.2% of the period, within the 20%
+that the budgets leave for a path from an input straight to an output.
+
+The register cuts the path from ``sched_rsv_ptr_i``, which now ends at
+``sched_rsv_ptr_q`` with 9.174 ns of slack. The paths below are left with
+less than 20% of the period (3.125 ns) of slack. Every one of them but the
+last still misses the input budget. They end at the run logic of the reader
+(``u_reader/u_runs``), after the returned word, the ring reader, the
+put-back decision or the start check, and none of them has been cut yet.
+
+.. list-table:: Egress input paths left under 20% of the period, worst
+   instance (steps of ``make synth``)
+   :header-rows: 1
+
+   * - Input
+     - Slack (ns)
+     - Instance
+     - Endpoint
+   * - ``rd_data_i``
+     - -1.748
+     - ``g_egress[10]``
+     - ``u_reader/u_runs/data_run_o[23]_reg``
+   * - ``sched_frontier_i``
+     - -1.166
+     - ``g_egress[1]``
+     - ``u_reader/u_runs/data_run_o[2]_reg``
+   * - ``ring_size_i``
+     - -0.902
+     - ``g_egress[10]``
+     - ``u_reader/u_runs/data_run_o[23]_reg``
+   * - ``gate_status_i``
+     - -0.742
+     - ``g_egress[10]``
+     - ``u_reader/u_runs/data_run_o[23]_reg``
+   * - ``enable_i``
+     - -0.685
+     - ``g_egress[10]``
+     - ``u_reader/u_runs/data_run_o[23]_reg``
+   * - ``be_detour_i``
+     - -0.632
+     - ``g_egress[9]``
+     - ``u_reader/u_runs/data_run_o[2]_reg``
+   * - ``link_i``
+     - -0.119
+     - ``g_egress[9]``
+     - ``u_reader/u_runs/data_run_o[2]_reg``
+   * - ``m_axis_tready_i`` (``m_tready_i``)
+     - 2.008
+     - ``g_egress[1]``
+     - ``u_reader/u_runs/data_run_o[2]_reg``
