@@ -30,6 +30,13 @@ module mtm_ingress
   localparam int unsigned EvtW = $bits(ing_evt_t);
   localparam int unsigned EvtSources = 3;
   localparam int unsigned PendW = 2;
+  localparam ing_evt_t ResponseEvents = '{
+      frame_in: 1'b1,
+      be_full: 1'b1,
+      pool_full: 1'b1,
+      ring_drop: 1'b1,
+      default: 1'b0
+  };
 
   typedef enum logic [2:0] {
     RxDiscard,
@@ -114,7 +121,6 @@ module mtm_ingress
   sched_rsv_req_t sched_rsv_req;
   logic sched_rsp_due_q;
   logic sched_cancel;
-  logic sched_accepted;
   logic sched_release;
   logic sched_start;
   logic sched_wait;
@@ -174,7 +180,11 @@ module mtm_ingress
   // best-effort staging
   wr_req_t be_req;
   logic be_take;
+  // the registers count the reservation outcomes from the responses
+  /* verilator lint_off UNUSEDSIGNAL */
   ing_evt_t be_evt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ing_evt_t be_frame_evt;
 
   // event merge
   logic [EvtSources-1:0][EvtW-1:0] evt_src;
@@ -294,7 +304,6 @@ module mtm_ingress
 
   // scheduled response and context handover
   assign sched_cancel = sched_rsp_due_q && sched_rsv_rsp_i.valid && !sched_rsv_rsp_i.ok;
-  assign sched_accepted = sched_rsp_due_q && sched_rsv_rsp_i.valid && sched_rsv_rsp_i.ok;
   assign sched_release = sched_cancel || (sched_take && sched_req_q.rewrite);
   assign sched_start = accept_sched && !wait_valid_q &&
       ((sched_state_q == SchedIdle) || sched_release);
@@ -458,8 +467,6 @@ module mtm_ingress
     fifo_pop = 1'b0;
     fifo_flush = 1'b0;
     sched_evt = '0;
-    sched_evt.frame_in = sched_accepted;
-    sched_evt.sched_full = sched_cancel;
     if (sched_take) begin
       sched_req_d.valid = 1'b0;
     end
@@ -583,11 +590,12 @@ module mtm_ingress
   assign be_take = wr_gnt_i && !sched_req_q.valid && be_req.valid;
 
   // event merge
-  // Two sources can report the same event in one cycle (frame_in from both contexts, for
-  // example), so each bit keeps a small backlog instead of losing a count.
+  // Two sources can report the same event in one cycle (runt from both contexts, for example),
+  // so each bit keeps a small backlog instead of losing a count.
+  assign be_frame_evt = be_evt & ~ResponseEvents;
   assign evt_src[0] = rx_evt;
   assign evt_src[1] = sched_evt;
-  assign evt_src[2] = be_evt;
+  assign evt_src[2] = be_frame_evt;
 
   always_comb begin
     evt_backlog_full = 1'b0;
@@ -598,7 +606,8 @@ module mtm_ingress
         total = total + pend_t'(evt_src[s][i]);
       end
       evt_d[i] = total != '0;
-      evt_pend_d[i] = total - pend_t'(evt_d[i]);
+      // no source reports a response event, so its backlog is tied off
+      evt_pend_d[i] = ResponseEvents[i] ? '0 : total - pend_t'(evt_d[i]);
       evt_backlog_full = evt_backlog_full || (evt_pend_q[i] == '1);
     end
   end

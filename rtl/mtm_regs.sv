@@ -21,7 +21,12 @@ module mtm_regs
     output stream_cfg_t    [NumStreams-1:0] stream_cfg_o,
     output portmap_t                        ingress_en_o,
     output portmap_t                        egress_en_o,
+    // reservation outcomes are counted from the responses, not from the ingress events
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ing_evt_t       [  NumPorts-1:0] ing_evt_i,
+    input  be_rsv_rsp_t    [  NumPorts-1:0] be_rsv_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sched_rsv_rsp_t [  NumPorts-1:0] sched_rsv_rsp_i,
     input  egr_evt_t       [  NumPorts-1:0] egr_evt_i,
     output reg_req_t                        gate_req_o,
     input  reg_rsp_t       [  NumPorts-1:0] gate_rsp_i,
@@ -66,7 +71,11 @@ module mtm_regs
   localparam int unsigned IngIndexW = $clog2(IngCounters);
   localparam int unsigned EgrIndexW = $clog2(EgrCounters);
   localparam int unsigned BuildFieldW = 8;
+  localparam int unsigned BacklogW = 2;
   localparam int unsigned PoolEnableBit = 16;
+
+  typedef logic [BacklogW-1:0] event_backlog_t;
+  typedef logic [BacklogW:0] event_total_t;
 
   typedef struct packed {
     logic [StreamRegionW-1:0] region;
@@ -401,6 +410,58 @@ module mtm_regs
 
   // event counters
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    ing_evt_t       ing_inc;
+    rsv_status_e    be_status;
+    logic           be_answered;
+    logic           sched_answered;
+    event_backlog_t frame_in_backlog_d;
+    event_backlog_t frame_in_backlog_q;
+    event_backlog_t sched_full_backlog_d;
+    event_backlog_t sched_full_backlog_q;
+    event_total_t   frame_in_total;
+    event_total_t   sched_full_total;
+
+    // reservation outcomes
+    // The response registers of the reserve drive these counts directly, so an outcome is
+    // counted in the cycle after its decision. Both contexts of a port report frame_in, and
+    // sched_full also comes from the ingress, so these two keep a backlog.
+    assign be_answered = be_rsv_rsp_i[p].valid;
+    assign be_status = be_rsv_rsp_i[p].status;
+    assign sched_answered = sched_rsv_rsp_i[p].valid;
+
+    always_comb begin
+      frame_in_total = event_total_t'(frame_in_backlog_q) +
+          event_total_t'(be_answered && (be_status == RsvOk)) +
+          event_total_t'(sched_answered && sched_rsv_rsp_i[p].ok);
+      sched_full_total = event_total_t'(sched_full_backlog_q) +
+          event_total_t'(ing_evt_i[p].sched_full) +
+          event_total_t'(sched_answered && !sched_rsv_rsp_i[p].ok);
+
+      ing_inc = ing_evt_i[p];
+      ing_inc.frame_in = frame_in_total != '0;
+      ing_inc.sched_full = sched_full_total != '0;
+      ing_inc.be_full = be_answered && (be_status == RsvQueueFull);
+      ing_inc.pool_full = be_answered && (be_status == RsvPoolFull);
+      ing_inc.ring_drop = be_answered && (be_status == RsvRingDrop);
+
+      frame_in_backlog_d = event_backlog_t'(frame_in_total - event_total_t'(ing_inc.frame_in));
+      sched_full_backlog_d =
+          event_backlog_t'(sched_full_total - event_total_t'(ing_inc.sched_full));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        frame_in_backlog_q   <= '0;
+        sched_full_backlog_q <= '0;
+      end else begin
+        frame_in_backlog_q   <= frame_in_backlog_d;
+        sched_full_backlog_q <= sched_full_backlog_d;
+      end
+    end
+
+    `MTM_ASSERT(FrameInBacklogBound, frame_in_backlog_q != '1)
+    `MTM_ASSERT(SchedFullBacklogBound, sched_full_backlog_q != '1)
+
     for (genvar i = 0; i < IngCounters; i++) begin : g_ing
       assign ing_clear[p][i] = commit && (target == TargetIngCount) &&
           (count_addr.port == CountPortFieldW'(p)) && (count_addr.index == CountIndexW'(i));
@@ -410,7 +471,7 @@ module mtm_regs
       ) u_counter (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .inc_i  (ing_evt_i[p][i]),
+          .inc_i  (ing_inc[i]),
           .clear_i(ing_clear[p][i]),
           .count_o(ing_count[p][i])
       );

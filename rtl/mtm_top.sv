@@ -131,6 +131,8 @@ module mtm_top
       .ingress_en_o   (ingress_en),
       .egress_en_o    (egress_en),
       .ing_evt_i      (ing_evt),
+      .be_rsv_rsp_i   (be_rsv_rsp),
+      .sched_rsv_rsp_i(sched_rsv_rsp),
       .egr_evt_i      (egr_evt),
       .gate_req_o     (gate_req),
       .gate_rsp_i     (gate_rsp),

@@ -8,6 +8,8 @@ module mtm_cover_top
     input logic           [NumPorts-1:0] in_valid_i,
     input logic           [NumPorts-1:0] out_valid_i,
     input ing_evt_t       [NumPorts-1:0] ing_evt_i,
+    input be_rsv_rsp_t    [NumPorts-1:0] be_rsp_i,
+    input sched_rsv_rsp_t [NumPorts-1:0] sched_rsp_i,
     input egr_evt_t       [NumPorts-1:0] egr_evt_i,
     input portmap_t                      mc_drop_i,
     input be_read_evt_t   [NumPorts-1:0] read_evt_i,
@@ -22,12 +24,23 @@ module mtm_cover_top
   egr_evt_t egr_any;
   logic release_next_write;
 
+  // the registers count the reservation outcomes from the responses
   always_comb begin
     ing_any = '0;
     egr_any = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
       ing_any = ing_any | ing_evt_i[p];
       egr_any = egr_any | egr_evt_i[p];
+      if (be_rsp_i[p].valid) begin
+        ing_any.frame_in |= be_rsp_i[p].status == RsvOk;
+        ing_any.be_full |= be_rsp_i[p].status == RsvQueueFull;
+        ing_any.pool_full |= be_rsp_i[p].status == RsvPoolFull;
+        ing_any.ring_drop |= be_rsp_i[p].status == RsvRingDrop;
+      end
+      if (sched_rsp_i[p].valid) begin
+        ing_any.frame_in |= sched_rsp_i[p].ok;
+        ing_any.sched_full |= !sched_rsp_i[p].ok;
+      end
     end
   end
 
@@ -86,6 +99,8 @@ bind mtm_top mtm_cover_top u_cover (
     .in_valid_i   (s_axis_tvalid_i),
     .out_valid_i  (m_axis_tvalid_o),
     .ing_evt_i    (ing_evt),
+    .be_rsp_i     (be_rsv_rsp),
+    .sched_rsp_i  (sched_rsv_rsp),
     .egr_evt_i    (egr_evt),
     .mc_drop_i    (mc_drop),
     .read_evt_i   (be_read_evt),

@@ -326,15 +326,13 @@ module tb_mtm_ingress;
     random_bytes(len, bytes);
     exp_sched_req.push_back('{dest: port_t'(dest_port), words: rsv, ok: ok, c0: expected_c0});
     sched_beat_cycle.delete();
+    // the reservation outcome itself is counted by the registers from the response
     if (ok) begin
       expect_sched(bytes, expected_c0, rsv, stored, errored, stored_len);
-      count("frame_in");
       if (truncated) count("truncated");
       else if (runt) count("runt");
       else if (bad_keep) count("bad_tkeep");
       else if (fcs) count("fcs_error");
-    end else begin
-      count("sched_full");
     end
     send(bytes, ClassScheduled, portmap_t'(1) << dest_port, stream, fcs, bad_keep_beat, gap_max,
          c0);
@@ -367,15 +365,9 @@ module tb_mtm_ingress;
     else if (bad_keep) count("bad_tkeep");
     else if (fcs) count("fcs_error");
     else begin
+      // frame_in, be_full, pool_full and ring_drop are counted by the registers from the
+      // response, so the ingress reports none of them
       exp_be_req.push_back('{dest: dest, words: words + rsv_t'(1), status: status});
-      case (status)
-        RsvOk: count("frame_in");
-        RsvQueueFull: count("be_full");
-        RsvPoolFull: count("pool_full");
-        RsvRingDrop: count("ring_drop");
-        RsvDestDrop: ;
-        default: $fatal(1, "no outcome for status %s", status.name());
-      endcase
       if (status == RsvOk) begin
         exp_be.push_back('{last: 1'b0, rewrite: 1'b0,
                          data: make_header(itime_t'(c0), 1'b0, 1'b0, words + rsv_t'(1), len)});

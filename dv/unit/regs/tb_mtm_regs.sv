@@ -44,6 +44,8 @@ module tb_mtm_regs;
   portmap_t                      ingress_en;
   portmap_t                      egress_en;
   ing_evt_t     [  NumPorts-1:0] ing_evt;
+  be_rsv_rsp_t  [  NumPorts-1:0] be_rsp;
+  sched_rsv_rsp_t [NumPorts-1:0] sched_rsp;
   egr_evt_t     [  NumPorts-1:0] egr_evt;
   reg_req_t                      gate_req;
   reg_rsp_t     [  NumPorts-1:0] gate_rsp;
@@ -79,6 +81,8 @@ module tb_mtm_regs;
       .ingress_en_o (ingress_en),
       .egress_en_o  (egress_en),
       .ing_evt_i    (ing_evt),
+      .be_rsv_rsp_i (be_rsp),
+      .sched_rsv_rsp_i(sched_rsp),
       .egr_evt_i    (egr_evt),
       .gate_req_o   (gate_req),
       .gate_rsp_i   (gate_rsp),
@@ -297,13 +301,30 @@ module tb_mtm_regs;
     return event_bits;
   endfunction
 
+  // The reservation outcomes come from the best-effort response, the other events from the
+  // ingress.
+  function automatic void drive_ing(int unsigned port, int unsigned index, bit on);
+    rsv_status_e status;
+    case (index)
+      2: status = RsvRingDrop;
+      3: status = RsvPoolFull;
+      4: status = RsvQueueFull;
+      13: status = RsvOk;
+      default: begin
+        ing_evt[port] = on ? ing_event_at(index) : '0;
+        return;
+      end
+    endcase
+    be_rsp[port] = on ? '{valid: 1'b1, status: status, accepted: '0} : '0;
+  endfunction
+
   task automatic pulse_ing(input int unsigned port, input int unsigned index,
                            input int unsigned count);
     repeat (count) begin
       @(negedge clk);
-      ing_evt[port][index] = 1'b1;
+      drive_ing(port, index, 1'b1);
       @(negedge clk);
-      ing_evt[port][index] = 1'b0;
+      drive_ing(port, index, 1'b0);
     end
   endtask
 
@@ -490,6 +511,8 @@ module tb_mtm_regs;
     pwdata       = '0;
     pstrb        = '0;
     ing_evt      = '0;
+    be_rsp       = '0;
+    sched_rsp    = '0;
     egr_evt      = '0;
     small_inc    = 1'b0;
     small_clear  = 1'b0;
@@ -606,14 +629,19 @@ module tb_mtm_regs;
     egr_evt[NumPorts-1] = '1;
     mc_drop[NumPorts-1] = 1'b1;
     ing_evt[0] = '1;
+    sched_rsp[0] = '{valid: 1'b1, ok: 1'b1};
     @(negedge clk);
     egr_evt = '0;
     mc_drop = '0;
     ing_evt = '0;
+    sched_rsp = '0;
     for (int unsigned i = 0; i < EgrCounters; i++) begin
       expect_read(egr_count_addr(NumPorts - 1, i), 32'd1);
     end
-    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) expect_read(ing_count_addr(0, i), 32'd1);
+    // be_full, pool_full and ring_drop of the ingress events are not counted
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) begin
+      expect_read(ing_count_addr(0, i), (i inside {2, 3, 4}) ? 32'd0 : 32'd1);
+    end
     expect_write(ing_count_addr(3, 4), 32'h0, 4'b0011, 1'b1);
     expect_read(ing_count_addr(3, 4), 32'd5);
     expect_write(ing_count_addr(3, 4), 32'hdead_beef, 4'b1111, 1'b0);
@@ -629,9 +657,9 @@ module tb_mtm_regs;
       begin
         @(negedge clk);
         @(negedge clk);
-        ing_evt[1].frame_in = 1'b1;
+        be_rsp[1] = '{valid: 1'b1, status: RsvOk, accepted: portmap_t'(2)};
         @(negedge clk);
-        ing_evt[1].frame_in = 1'b0;
+        be_rsp[1] = '0;
       end
     join
     expect_read(ing_count_addr(1, 13), 32'd0);
@@ -639,14 +667,7 @@ module tb_mtm_regs;
     expect_read(ing_count_addr(1, 13), 32'd1);
 
     // every event counts at its index of the table
-    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) begin
-      repeat (i + 1) begin
-        @(negedge clk);
-        ing_evt[5] = ing_event_at(i);
-        @(negedge clk);
-        ing_evt[5] = '0;
-      end
-    end
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) pulse_ing(5, i, i + 1);
     for (int unsigned i = 0; i < $bits(egr_evt_t); i++) begin
       repeat (i + 1) begin
         @(negedge clk);
@@ -669,6 +690,72 @@ module tb_mtm_regs;
     expect_read(egr_count_addr(5, McDropIndex), '0);
     expect_read(ing_count_addr(4, 0), '0);
     expect_read(ing_count_addr(6, 13), '0);
+
+    // A response present in cycle c is counted in c, so a read set up in c misses it and a read
+    // set up in c + 1 includes it.
+    fork
+      expect_read(ing_count_addr(2, 13), 32'd0);
+      begin
+        @(negedge clk);
+        be_rsp[2] = '{valid: 1'b1, status: RsvOk, accepted: portmap_t'(4)};
+        @(negedge clk);
+        be_rsp[2] = '0;
+      end
+    join
+    fork
+      begin
+        @(negedge clk);
+        expect_read(ing_count_addr(2, 13), 32'd2);
+      end
+      begin
+        @(negedge clk);
+        sched_rsp[2] = '{valid: 1'b1, ok: 1'b1};
+        @(negedge clk);
+        sched_rsp[2] = '0;
+      end
+    join
+
+    // both contexts accepted in one cycle c, the second frame_in counts in c + 1
+    fork
+      begin
+        @(negedge clk);
+        expect_read(ing_count_addr(3, 13), 32'd1);
+      end
+      begin
+        @(negedge clk);
+        be_rsp[3] = '{valid: 1'b1, status: RsvOk, accepted: portmap_t'(8)};
+        sched_rsp[3] = '{valid: 1'b1, ok: 1'b1};
+        @(negedge clk);
+        be_rsp[3] = '0;
+        sched_rsp[3] = '0;
+      end
+    join
+    expect_read(ing_count_addr(3, 13), 32'd2);
+
+    // a refused reservation and a busy first beat in one cycle c, both sched_full by c + 1
+    fork
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        expect_read(ing_count_addr(3, 5), 32'd2);
+      end
+      begin
+        @(negedge clk);
+        sched_rsp[3] = '{valid: 1'b1, ok: 1'b0};
+        ing_evt[3].sched_full = 1'b1;
+        @(negedge clk);
+        sched_rsp[3] = '0;
+        ing_evt[3] = '0;
+      end
+    join
+    expect_read(ing_count_addr(3, 13), 32'd2);
+
+    // a multicast frame that no destination took is counted at the egresses alone
+    @(negedge clk);
+    be_rsp[4] = '{valid: 1'b1, status: RsvDestDrop, accepted: '0};
+    @(negedge clk);
+    be_rsp[4] = '0;
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) expect_read(ing_count_addr(4, i), '0);
 
     // saturation on the narrow counter
     repeat ((1 << SmallWidth) + 3) begin
