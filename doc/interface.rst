@@ -1408,7 +1408,8 @@ of read-only registers complete normally.
      - BUILD
      - RO
      - build
-     - [7:0] ports, [15:8] log2 of banks, [23:16] fixed banks per queue
+     - [7:0] ports, [15:8] log2 of banks, [23:16] fixed banks per queue,
+       [31:24] banks per pool segment
    * - 0x0008
      - INGRESS_EN
      - RW
@@ -1456,6 +1457,11 @@ of read-only registers complete normally.
      - RW
      - 0
      - [9:0] IN_USE, highest number of descriptors in use
+   * - 0x002C
+     - VERSION
+     - RO
+     - 0x0000_0100
+     - block version, [15:8] MAJOR, [7:0] MINOR
    * - 0x0100 + 4s
      - STREAM[s], s = 0 to 63
      - RW

@@ -53,6 +53,7 @@ module mtm_regs
   localparam logic [ApbAddrW-1:0] AddrRingStatus = 16'h0020;
   localparam logic [ApbAddrW-1:0] AddrRingWatermark = 16'h0024;
   localparam logic [ApbAddrW-1:0] AddrDescWatermark = 16'h0028;
+  localparam logic [ApbAddrW-1:0] AddrVersion = 16'h002C;
   localparam int unsigned ByteOffsetW = 2;
   localparam int unsigned WordAddrW = ApbAddrW - ByteOffsetW;
   localparam int unsigned StreamRegionW = WordAddrW - StreamW;
@@ -122,23 +123,33 @@ module mtm_regs
   } ring_status_word_t;
 
   typedef struct packed {
-    logic [BuildFieldW-1:0] reserved;
+    logic [BuildFieldW-1:0] pool_seg_banks;
     logic [BuildFieldW-1:0] fixed_banks;
     logic [BuildFieldW-1:0] log2_banks;
     logic [BuildFieldW-1:0] ports;
   } build_word_t;
 
   localparam build_word_t BuildValue = '{
-      reserved: '0,
+      pool_seg_banks: BuildFieldW'(PoolSegBanks),
       fixed_banks: BuildFieldW'(FixedBanks),
       log2_banks: BuildFieldW'(BankW),
       ports: BuildFieldW'(NumPorts)
   };
 
+  typedef struct packed {
+    logic [WordBits-2*BuildFieldW-1:0] reserved;
+    logic [BuildFieldW-1:0]            major;
+    logic [BuildFieldW-1:0]            minor;
+  } version_word_t;
+
+  // block version 1.0
+  localparam version_word_t VersionValue = '{reserved: '0, major: BuildFieldW'(1), minor: '0};
+
   typedef enum logic [4:0] {
     TargetNone,
     TargetId,
     TargetBuild,
+    TargetVersion,
     TargetIngressEn,
     TargetEgressEn,
     TargetPoolCfg,
@@ -178,6 +189,8 @@ module mtm_regs
       target = TargetId;
     end else if (paddr_i == AddrBuild) begin
       target = TargetBuild;
+    end else if (paddr_i == AddrVersion) begin
+      target = TargetVersion;
     end else if (paddr_i == AddrIngressEn) begin
       target = TargetIngressEn;
     end else if (paddr_i == AddrEgressEn) begin
@@ -243,7 +256,8 @@ module mtm_regs
       access_error = 1'b1;
     end else if (pwrite_i) begin
       access_error = (pstrb_i != '1) || (target == TargetId) || (target == TargetBuild) ||
-          (target == TargetPoolStatus) || (target == TargetRingStatus) ||
+          (target == TargetVersion) || (target == TargetPoolStatus) ||
+          (target == TargetRingStatus) ||
           ((target == TargetStream) && len_invalid) ||
           ((target == TargetPoolCfg) && threshold_invalid) ||
           ((target == TargetRingCfg) && size_invalid);
@@ -520,6 +534,7 @@ module mtm_regs
     unique case (target)
       TargetId: read_data = IdValue;
       TargetBuild: read_data = BuildValue;
+      TargetVersion: read_data = VersionValue;
       TargetIngressEn: read_data = WordBits'(ingress_en_q);
       TargetEgressEn: read_data = WordBits'(egress_en_q);
       TargetPoolCfg: read_data = pool_cfg_rdata;

@@ -13,6 +13,14 @@
 #define MTM_BUILD_LOG2_BANKS_SHIFT 8u
 #define MTM_BUILD_FIXED_MASK      0x00FF0000u
 #define MTM_BUILD_FIXED_SHIFT     16u
+#define MTM_BUILD_POOL_SEG_MASK   0xFF000000u
+#define MTM_BUILD_POOL_SEG_SHIFT  24u
+#define MTM_VERSION               0x002Cu
+#define MTM_VERSION_VALUE         0x00000100u
+#define MTM_VERSION_MINOR_MASK    0x000000FFu
+#define MTM_VERSION_MINOR_SHIFT   0u
+#define MTM_VERSION_MAJOR_MASK    0x0000FF00u
+#define MTM_VERSION_MAJOR_SHIFT   8u
 
 /* port enables, one bit per port */
 #define MTM_INGRESS_EN            0x0008u

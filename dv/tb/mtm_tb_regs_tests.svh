@@ -1,11 +1,14 @@
   // register map of the interface tables
+  // banks per pool segment in bits [31:24]
+  localparam word_t MapPoolSegField = word_t'(PoolSegWords / BankWords) << 24;
 `ifdef MTM_BUILD_SMALL
   localparam int MapPorts = 8;
-  localparam word_t MapBuildValue = 32'h0002_0608;
+  localparam word_t MapBuildValue = 32'h0002_0608 | MapPoolSegField;
 `else
   localparam int MapPorts = 16;
-  localparam word_t MapBuildValue = 32'h0002_0710;
+  localparam word_t MapBuildValue = 32'h0002_0710 | MapPoolSegField;
 `endif
+  localparam word_t MapVersionValue = 32'h0000_0100;
 
   localparam word_t MapIdValue = 32'h4D54_4D01;
   localparam word_t MapPortMask = word_t'((64'd1 << MapPorts) - 1);
@@ -20,6 +23,7 @@
   localparam int unsigned MapRingStatus = 'h0020;
   localparam int unsigned MapRingWatermark = 'h0024;
   localparam int unsigned MapDescWatermark = 'h0028;
+  localparam int unsigned MapVersion = 'h002C;
   localparam word_t MapRingCfgValue = 32'h0000_0002;
   localparam word_t MapRingStatusValue = 32'h0000_000E;
   localparam word_t MapRingIdle = 32'h0000_000C;
@@ -119,7 +123,8 @@
   function automatic void map_build();
     string prefix;
     map_add(MapId, "ID", KindRo, '1, 1, 1, MapIdValue, '1);
-    map_add(MapBuild, "BUILD", KindRo, 32'h00FF_FFFF, 0, 1, MapBuildValue, 32'h00FF_FFFF);
+    map_add(MapBuild, "BUILD", KindRo, '1, 1, 1, MapBuildValue, '1);
+    map_add(MapVersion, "VERSION", KindRo, 32'h0000_FFFF, 1, 1, MapVersionValue, '1);
     map_add(MapIngressEn, "INGRESS_EN", KindRw, MapPortMask, 0, 1, MapPortMask, MapPortMask);
     map_add(MapEgressEn, "EGRESS_EN", KindRw, MapPortMask, 0, 1, MapPortMask, MapPortMask);
     map_add(MapPoolCfg, "POOL_CFG", KindPoolCfg, MapPoolCfgFields, 1, 1, MapPoolCfgValue, '1);
@@ -370,6 +375,7 @@
         MapRingStatus,
         MapRingWatermark,
         MapDescWatermark,
+        MapVersion,
         MapStream,
         MapStream + 4 * (MapStreams - 1),
         queue_mark_addr(0),

@@ -357,7 +357,7 @@
     word_t data;
     int unsigned bad_addr[10];
 
-    bad_addr = '{'h002C, 'h00FC, 'h0280, 'h0FFC, 'h1038, 'h103C, 'h1058, 'h107C,
+    bad_addr = '{'h0030, 'h00FC, 'h0280, 'h0FFC, 'h1038, 'h103C, 'h1058, 'h107C,
                  RegIngCounter + RegPortStride * NumPorts, 'hFFFC};
     set_stream(1, 1'b1, MaxFrameBytes);
     set_stream(2, 1'b1, 256);

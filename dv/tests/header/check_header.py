@@ -14,6 +14,7 @@ ROOT = Path(__file__).resolve().parents[3]
 LOCAL = {
     "ID": "MTM_ID",
     "BUILD": "MTM_BUILD",
+    "VERSION": "MTM_VERSION",
     "INGRESS_EN": "MTM_INGRESS_EN",
     "EGRESS_EN": "MTM_EGRESS_EN",
     "POOL_CFG": "MTM_POOL_CFG",
@@ -51,6 +52,7 @@ WORDED = {
     ("BUILD", "ports"): "MTM_BUILD_PORTS_MASK",
     ("BUILD", "log2 of banks"): "MTM_BUILD_LOG2_BANKS_MASK",
     ("BUILD", "fixed banks per queue"): "MTM_BUILD_FIXED_MASK",
+    ("BUILD", "banks per pool segment"): "MTM_BUILD_POOL_SEG_MASK",
     ("STREAM", "maximum length in bytes"): "MTM_STREAM_MAX_LEN_MASK",
     ("STREAM", "enable"): "MTM_STREAM_ENABLE",
     ("ENTRY", "offset in ns"): "MTM_GATE_ENTRY_OFFSET_MASK",
@@ -68,7 +70,7 @@ WINDOW = re.compile(r"Port p owns the byte addresses (0x[0-9A-Fa-f]+ \+ 0x[0-9A-
 QUEUES = re.compile(r"best-effort queue p at q = ([^.]+?) and scheduled queue p at q = ([^.]+?)\.")
 
 # reset values that the header names differently from MTM_<register>_RESET
-RESET_NAMES = {"ID": "MTM_ID_VALUE"}
+RESET_NAMES = {"ID": "MTM_ID_VALUE", "VERSION": "MTM_VERSION_VALUE"}
 
 # a field written [h:l] NAME or [b] NAME in the local table
 FIELD = re.compile(r"\[(\d+)(?::(\d+))?\]\s+([A-Z][A-Z0-9_]*)\b")

@@ -4,11 +4,15 @@ module tb_mtm_regs;
   localparam int unsigned GateDelay = 3;
   localparam int unsigned Seed = 32'h5eed_0002;
   localparam word_t ExpectedId = 32'h4D54_4D01;
+  // banks per pool segment in bits [31:24]
+  localparam word_t PoolSegField = word_t'(PoolSegWords / BankWords) << 24;
 `ifdef MTM_BUILD_SMALL
-  localparam word_t ExpectedBuild = 32'h0002_0608;
+  localparam word_t ExpectedBuild = 32'h0002_0608 | PoolSegField;
 `else
-  localparam word_t ExpectedBuild = 32'h0002_0710;
+  localparam word_t ExpectedBuild = 32'h0002_0710 | PoolSegField;
 `endif
+  localparam logic [15:0] AddrVersion = 16'h002C;
+  localparam word_t ExpectedVersion = 32'h0000_0100;
   localparam word_t PortMask = word_t'((64'd1 << NumPorts) - 1);
   localparam logic [15:0] AddrIngressEn = 16'h0008;
   localparam logic [15:0] AddrEgressEn = 16'h000C;
@@ -555,6 +559,7 @@ module tb_mtm_regs;
     // reset values
     expect_read(16'h0000, ExpectedId);
     expect_read(16'h0004, ExpectedBuild);
+    expect_read(AddrVersion, ExpectedVersion);
     expect_read(AddrIngressEn, PortMask);
     expect_read(AddrEgressEn, PortMask);
     if (ingress_en !== '1 || egress_en !== '1) $fatal(1, "enable outputs not all ones");
@@ -599,11 +604,13 @@ module tb_mtm_regs;
     // read-only and unmapped addresses
     expect_write(16'h0000, 32'h1234_5678, 4'b1111, 1'b1);
     expect_write(16'h0004, 32'h1234_5678, 4'b1111, 1'b1);
+    expect_write(AddrVersion, 32'h1234_5678, 4'b1111, 1'b1);
     expect_read(16'h0000, ExpectedId);
     expect_read(16'h0004, ExpectedBuild);
+    expect_read(AddrVersion, ExpectedVersion);
     expect_read_error(16'h0002);
     expect_read_error(16'h0009);
-    expect_read_error(16'h002c);
+    expect_read_error(16'h0030);
     expect_read_error(16'h00fc);
     expect_read_error(queue_mark_addr(NumQueues));
     expect_read_error(16'h0280);
@@ -616,7 +623,7 @@ module tb_mtm_regs;
     expect_read_error(16'h4000);
     expect_read_error(gate_addr(NumPorts, 0));
     expect_read_error(16'hfffc);
-    expect_write(16'h002c, 32'h1, 4'b1111, 1'b1);
+    expect_write(16'h0030, 32'h1, 4'b1111, 1'b1);
     expect_write(queue_mark_addr(NumQueues), 32'h1, 4'b1111, 1'b1);
     expect_read(AddrIngressEn, 32'hffff_a5a5 & PortMask);
 
