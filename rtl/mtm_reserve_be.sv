@@ -243,6 +243,7 @@ module mtm_reserve_be
       newest_return[q] = '0;
       later_records[q] = 1'b0;
       for (int unsigned r = 0; r < MaxDetours; r++) begin
+        record_valid[q][r] = detour_q[q][r].valid;
         if (detour_q[q][r].valid) begin
           newest_return[q] = detour_q[q][r].ret_count;
         end
@@ -252,10 +253,6 @@ module mtm_reserve_be
       end
 
       // records fill from index 0, so the free one follows the last valid one after the shift
-      record_valid[q] = '0;
-      for (int unsigned r = 0; r < MaxDetours; r++) begin
-        record_valid[q][r] = detour_q[q][r].valid;
-      end
       if (read_evt_i[q].retire) begin
         record_valid[q] = record_valid[q] >> 1;
       end
