@@ -172,18 +172,6 @@ these changes and were not measured again in full.
 - The bounded proof tasks stay shallow (11 to 16 cycles for words, value,
   order and segment holders), because each step costs about twice the one
   before, and none of them reaches a continuation and a return.
-
-- regs_meet_mc_egress fails on both builds (listed in
-  `dv/tests/known_failures.txt`). The frame_in counter places the decision of
-  a multicast frame 7 cycles after its last ingress beat, but an `EGRESS_EN`
-  write with its access phase 6 cycles after the last beat does not change
-  the decision, and one at 5 does. The `RING_CFG` sweep of regs_ring_meet
-  places the decision at 6. The reserve decides with the `EGRESS_EN`
-  register of the decision cycle, as the specification states, and the
-  ingress counts frame_in from the registered response through its own event
-  register, which puts the count cycle two cycles after the decision where
-  the Count cycles rule says one. The disagreement is in the counter timing,
-  and neither the RTL nor the specification has been changed yet.
 - Design review finding 37 is not fixed: the guard band's F count (gate
   time) grows ahead of the wire when the time input runs slow for a long
   stretch of back-to-back frames, about 12 ms after 60 s at -200 ppm, which
@@ -200,11 +188,9 @@ these changes and were not measured again in full.
 - With the ring at N, uniform90 uses lent ring segments. A queue that holds
   a lent segment and stops draining keeps the ring refusing multicast frames
   until it has read past the segment, as the specification states.
-- `BUILD` does not show the pool segment size, so software cannot tell a
-  512-word pool segment from a 1,024-word one (design review finding 43).
-  The hot-spot test scales `POOL_STATUS.IN_USE` by 1,024 words in the
-  storage figures it prints (finding 44), so doc/hotspot.rst gives no storage
-  figures for the current allocation.
+- The hot-spot test scales `POOL_STATUS.IN_USE` by 1,024 words in the
+  storage figures it prints (design review finding 44), so doc/hotspot.rst
+  gives no storage figures for the current allocation.
 - The checker-fault table holds 41 rows. The 15 new ones (the lending case
   of WriteOwnSegment and ReadOwnSegment and a row for every assertion of the
   ring checker) have not been run to the end, so none is shown to fire, and
