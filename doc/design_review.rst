@@ -712,9 +712,10 @@ ideal replay, so only the hot-spot tests can settle the target.
      - low
      - ``BUILD`` gains a field for the banks per pool segment (G in bits
        [31:24]).
-     - Fixed (Registers, G = 1 in both product builds). ``unit_regs`` reads
-       ``BUILD`` against PoolSegWords / BankWords of the package, and the
-       header check compares ``MTM_BUILD_POOL_SEG_MASK`` with the table.
+     - Fixed (Registers, G = 1 in both product builds). ``unit_regs`` and
+       the top-level test ``registers`` read ``BUILD`` against PoolSegWords /
+       BankWords of the package, and the header check compares
+       ``MTM_BUILD_POOL_SEG_MASK`` with the table.
    * - 44
      - The hot-spot measurement takes the pool words held as ``POOL_STATUS``
        x 1,024 and counts samples with all 32 segments held. With one-bank
