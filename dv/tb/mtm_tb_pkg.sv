@@ -2780,7 +2780,8 @@ package mtm_tb_pkg;
       end else if (addr == RegBuild) begin
         if (txn.write) expect_error = 1;
         compare = 1;
-        expect_data = {8'h0, 8'(FixedBanks), 8'($clog2(NumBanks)), 8'(NumPorts)};
+        expect_data = {8'(PoolSegWords / BankWords), 8'(FixedBanks), 8'($clog2(NumBanks)),
+                       8'(NumPorts)};
       end else if (addr == RegIngressEn || addr == RegEgressEn) begin
         compare = 1;
         mask = word_t'({NumPorts{1'b1}});
