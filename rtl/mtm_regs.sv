@@ -21,7 +21,12 @@ module mtm_regs
     output stream_cfg_t    [NumStreams-1:0] stream_cfg_o,
     output portmap_t                        ingress_en_o,
     output portmap_t                        egress_en_o,
+    // reservation outcomes are counted from the responses, not from the ingress events
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ing_evt_t       [  NumPorts-1:0] ing_evt_i,
+    input  be_rsv_rsp_t    [  NumPorts-1:0] be_rsv_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  sched_rsv_rsp_t [  NumPorts-1:0] sched_rsv_rsp_i,
     input  egr_evt_t       [  NumPorts-1:0] egr_evt_i,
     output reg_req_t                        gate_req_o,
     input  reg_rsp_t       [  NumPorts-1:0] gate_rsp_i,
@@ -48,6 +53,7 @@ module mtm_regs
   localparam logic [ApbAddrW-1:0] AddrRingStatus = 16'h0020;
   localparam logic [ApbAddrW-1:0] AddrRingWatermark = 16'h0024;
   localparam logic [ApbAddrW-1:0] AddrDescWatermark = 16'h0028;
+  localparam logic [ApbAddrW-1:0] AddrVersion = 16'h002C;
   localparam int unsigned ByteOffsetW = 2;
   localparam int unsigned WordAddrW = ApbAddrW - ByteOffsetW;
   localparam int unsigned StreamRegionW = WordAddrW - StreamW;
@@ -66,7 +72,11 @@ module mtm_regs
   localparam int unsigned IngIndexW = $clog2(IngCounters);
   localparam int unsigned EgrIndexW = $clog2(EgrCounters);
   localparam int unsigned BuildFieldW = 8;
+  localparam int unsigned BacklogW = 2;
   localparam int unsigned PoolEnableBit = 16;
+
+  typedef logic [BacklogW-1:0] event_backlog_t;
+  typedef logic [BacklogW:0] event_total_t;
 
   typedef struct packed {
     logic [StreamRegionW-1:0] region;
@@ -113,23 +123,33 @@ module mtm_regs
   } ring_status_word_t;
 
   typedef struct packed {
-    logic [BuildFieldW-1:0] reserved;
+    logic [BuildFieldW-1:0] pool_seg_banks;
     logic [BuildFieldW-1:0] fixed_banks;
     logic [BuildFieldW-1:0] log2_banks;
     logic [BuildFieldW-1:0] ports;
   } build_word_t;
 
   localparam build_word_t BuildValue = '{
-      reserved: '0,
+      pool_seg_banks: BuildFieldW'(PoolSegBanks),
       fixed_banks: BuildFieldW'(FixedBanks),
       log2_banks: BuildFieldW'(BankW),
       ports: BuildFieldW'(NumPorts)
   };
 
+  typedef struct packed {
+    logic [WordBits-2*BuildFieldW-1:0] reserved;
+    logic [BuildFieldW-1:0]            major;
+    logic [BuildFieldW-1:0]            minor;
+  } version_word_t;
+
+  // block version 1.0
+  localparam version_word_t VersionValue = '{reserved: '0, major: BuildFieldW'(1), minor: '0};
+
   typedef enum logic [4:0] {
     TargetNone,
     TargetId,
     TargetBuild,
+    TargetVersion,
     TargetIngressEn,
     TargetEgressEn,
     TargetPoolCfg,
@@ -169,6 +189,8 @@ module mtm_regs
       target = TargetId;
     end else if (paddr_i == AddrBuild) begin
       target = TargetBuild;
+    end else if (paddr_i == AddrVersion) begin
+      target = TargetVersion;
     end else if (paddr_i == AddrIngressEn) begin
       target = TargetIngressEn;
     end else if (paddr_i == AddrEgressEn) begin
@@ -234,7 +256,8 @@ module mtm_regs
       access_error = 1'b1;
     end else if (pwrite_i) begin
       access_error = (pstrb_i != '1) || (target == TargetId) || (target == TargetBuild) ||
-          (target == TargetPoolStatus) || (target == TargetRingStatus) ||
+          (target == TargetVersion) || (target == TargetPoolStatus) ||
+          (target == TargetRingStatus) ||
           ((target == TargetStream) && len_invalid) ||
           ((target == TargetPoolCfg) && threshold_invalid) ||
           ((target == TargetRingCfg) && size_invalid);
@@ -401,6 +424,58 @@ module mtm_regs
 
   // event counters
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    ing_evt_t       ing_inc;
+    rsv_status_e    be_status;
+    logic           be_answered;
+    logic           sched_answered;
+    event_backlog_t frame_in_backlog_d;
+    event_backlog_t frame_in_backlog_q;
+    event_backlog_t sched_full_backlog_d;
+    event_backlog_t sched_full_backlog_q;
+    event_total_t   frame_in_total;
+    event_total_t   sched_full_total;
+
+    // reservation outcomes
+    // The response registers of the reserve drive these counts directly, so an outcome is
+    // counted in the cycle after its decision. Both contexts of a port report frame_in, and
+    // sched_full also comes from the ingress, so these two keep a backlog.
+    assign be_answered = be_rsv_rsp_i[p].valid;
+    assign be_status = be_rsv_rsp_i[p].status;
+    assign sched_answered = sched_rsv_rsp_i[p].valid;
+
+    always_comb begin
+      frame_in_total = event_total_t'(frame_in_backlog_q) +
+          event_total_t'(be_answered && (be_status == RsvOk)) +
+          event_total_t'(sched_answered && sched_rsv_rsp_i[p].ok);
+      sched_full_total = event_total_t'(sched_full_backlog_q) +
+          event_total_t'(ing_evt_i[p].sched_full) +
+          event_total_t'(sched_answered && !sched_rsv_rsp_i[p].ok);
+
+      ing_inc = ing_evt_i[p];
+      ing_inc.frame_in = frame_in_total != '0;
+      ing_inc.sched_full = sched_full_total != '0;
+      ing_inc.be_full = be_answered && (be_status == RsvQueueFull);
+      ing_inc.pool_full = be_answered && (be_status == RsvPoolFull);
+      ing_inc.ring_drop = be_answered && (be_status == RsvRingDrop);
+
+      frame_in_backlog_d = event_backlog_t'(frame_in_total - event_total_t'(ing_inc.frame_in));
+      sched_full_backlog_d =
+          event_backlog_t'(sched_full_total - event_total_t'(ing_inc.sched_full));
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        frame_in_backlog_q   <= '0;
+        sched_full_backlog_q <= '0;
+      end else begin
+        frame_in_backlog_q   <= frame_in_backlog_d;
+        sched_full_backlog_q <= sched_full_backlog_d;
+      end
+    end
+
+    `MTM_ASSERT(FrameInBacklogBound, frame_in_backlog_q != '1)
+    `MTM_ASSERT(SchedFullBacklogBound, sched_full_backlog_q != '1)
+
     for (genvar i = 0; i < IngCounters; i++) begin : g_ing
       assign ing_clear[p][i] = commit && (target == TargetIngCount) &&
           (count_addr.port == CountPortFieldW'(p)) && (count_addr.index == CountIndexW'(i));
@@ -410,7 +485,7 @@ module mtm_regs
       ) u_counter (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .inc_i  (ing_evt_i[p][i]),
+          .inc_i  (ing_inc[i]),
           .clear_i(ing_clear[p][i]),
           .count_o(ing_count[p][i])
       );
@@ -459,6 +534,7 @@ module mtm_regs
     unique case (target)
       TargetId: read_data = IdValue;
       TargetBuild: read_data = BuildValue;
+      TargetVersion: read_data = VersionValue;
       TargetIngressEn: read_data = WordBits'(ingress_en_q);
       TargetEgressEn: read_data = WordBits'(egress_en_q);
       TargetPoolCfg: read_data = pool_cfg_rdata;

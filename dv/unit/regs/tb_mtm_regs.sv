@@ -4,11 +4,15 @@ module tb_mtm_regs;
   localparam int unsigned GateDelay = 3;
   localparam int unsigned Seed = 32'h5eed_0002;
   localparam word_t ExpectedId = 32'h4D54_4D01;
+  // banks per pool segment in bits [31:24]
+  localparam word_t PoolSegField = word_t'(PoolSegWords / BankWords) << 24;
 `ifdef MTM_BUILD_SMALL
-  localparam word_t ExpectedBuild = 32'h0002_0608;
+  localparam word_t ExpectedBuild = 32'h0002_0608 | PoolSegField;
 `else
-  localparam word_t ExpectedBuild = 32'h0002_0710;
+  localparam word_t ExpectedBuild = 32'h0002_0710 | PoolSegField;
 `endif
+  localparam logic [15:0] AddrVersion = 16'h002C;
+  localparam word_t ExpectedVersion = 32'h0000_0100;
   localparam word_t PortMask = word_t'((64'd1 << NumPorts) - 1);
   localparam logic [15:0] AddrIngressEn = 16'h0008;
   localparam logic [15:0] AddrEgressEn = 16'h000C;
@@ -44,6 +48,8 @@ module tb_mtm_regs;
   portmap_t                      ingress_en;
   portmap_t                      egress_en;
   ing_evt_t     [  NumPorts-1:0] ing_evt;
+  be_rsv_rsp_t  [  NumPorts-1:0] be_rsp;
+  sched_rsv_rsp_t [NumPorts-1:0] sched_rsp;
   egr_evt_t     [  NumPorts-1:0] egr_evt;
   reg_req_t                      gate_req;
   reg_rsp_t     [  NumPorts-1:0] gate_rsp;
@@ -79,6 +85,8 @@ module tb_mtm_regs;
       .ingress_en_o (ingress_en),
       .egress_en_o  (egress_en),
       .ing_evt_i    (ing_evt),
+      .be_rsv_rsp_i (be_rsp),
+      .sched_rsv_rsp_i(sched_rsp),
       .egr_evt_i    (egr_evt),
       .gate_req_o   (gate_req),
       .gate_rsp_i   (gate_rsp),
@@ -297,13 +305,30 @@ module tb_mtm_regs;
     return event_bits;
   endfunction
 
+  // The reservation outcomes come from the best-effort response, the other events from the
+  // ingress.
+  function automatic void drive_ing(int unsigned port, int unsigned index, bit on);
+    rsv_status_e status;
+    case (index)
+      2: status = RsvRingDrop;
+      3: status = RsvPoolFull;
+      4: status = RsvQueueFull;
+      13: status = RsvOk;
+      default: begin
+        ing_evt[port] = on ? ing_event_at(index) : '0;
+        return;
+      end
+    endcase
+    be_rsp[port] = on ? '{valid: 1'b1, status: status, accepted: '0} : '0;
+  endfunction
+
   task automatic pulse_ing(input int unsigned port, input int unsigned index,
                            input int unsigned count);
     repeat (count) begin
       @(negedge clk);
-      ing_evt[port][index] = 1'b1;
+      drive_ing(port, index, 1'b1);
       @(negedge clk);
-      ing_evt[port][index] = 1'b0;
+      drive_ing(port, index, 1'b0);
     end
   endtask
 
@@ -490,6 +515,8 @@ module tb_mtm_regs;
     pwdata       = '0;
     pstrb        = '0;
     ing_evt      = '0;
+    be_rsp       = '0;
+    sched_rsp    = '0;
     egr_evt      = '0;
     small_inc    = 1'b0;
     small_clear  = 1'b0;
@@ -532,6 +559,7 @@ module tb_mtm_regs;
     // reset values
     expect_read(16'h0000, ExpectedId);
     expect_read(16'h0004, ExpectedBuild);
+    expect_read(AddrVersion, ExpectedVersion);
     expect_read(AddrIngressEn, PortMask);
     expect_read(AddrEgressEn, PortMask);
     if (ingress_en !== '1 || egress_en !== '1) $fatal(1, "enable outputs not all ones");
@@ -576,11 +604,13 @@ module tb_mtm_regs;
     // read-only and unmapped addresses
     expect_write(16'h0000, 32'h1234_5678, 4'b1111, 1'b1);
     expect_write(16'h0004, 32'h1234_5678, 4'b1111, 1'b1);
+    expect_write(AddrVersion, 32'h1234_5678, 4'b1111, 1'b1);
     expect_read(16'h0000, ExpectedId);
     expect_read(16'h0004, ExpectedBuild);
+    expect_read(AddrVersion, ExpectedVersion);
     expect_read_error(16'h0002);
     expect_read_error(16'h0009);
-    expect_read_error(16'h002c);
+    expect_read_error(16'h0030);
     expect_read_error(16'h00fc);
     expect_read_error(queue_mark_addr(NumQueues));
     expect_read_error(16'h0280);
@@ -593,7 +623,7 @@ module tb_mtm_regs;
     expect_read_error(16'h4000);
     expect_read_error(gate_addr(NumPorts, 0));
     expect_read_error(16'hfffc);
-    expect_write(16'h002c, 32'h1, 4'b1111, 1'b1);
+    expect_write(16'h0030, 32'h1, 4'b1111, 1'b1);
     expect_write(queue_mark_addr(NumQueues), 32'h1, 4'b1111, 1'b1);
     expect_read(AddrIngressEn, 32'hffff_a5a5 & PortMask);
 
@@ -606,14 +636,19 @@ module tb_mtm_regs;
     egr_evt[NumPorts-1] = '1;
     mc_drop[NumPorts-1] = 1'b1;
     ing_evt[0] = '1;
+    sched_rsp[0] = '{valid: 1'b1, ok: 1'b1};
     @(negedge clk);
     egr_evt = '0;
     mc_drop = '0;
     ing_evt = '0;
+    sched_rsp = '0;
     for (int unsigned i = 0; i < EgrCounters; i++) begin
       expect_read(egr_count_addr(NumPorts - 1, i), 32'd1);
     end
-    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) expect_read(ing_count_addr(0, i), 32'd1);
+    // be_full, pool_full and ring_drop of the ingress events are not counted
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) begin
+      expect_read(ing_count_addr(0, i), (i inside {2, 3, 4}) ? 32'd0 : 32'd1);
+    end
     expect_write(ing_count_addr(3, 4), 32'h0, 4'b0011, 1'b1);
     expect_read(ing_count_addr(3, 4), 32'd5);
     expect_write(ing_count_addr(3, 4), 32'hdead_beef, 4'b1111, 1'b0);
@@ -629,9 +664,9 @@ module tb_mtm_regs;
       begin
         @(negedge clk);
         @(negedge clk);
-        ing_evt[1].frame_in = 1'b1;
+        be_rsp[1] = '{valid: 1'b1, status: RsvOk, accepted: portmap_t'(2)};
         @(negedge clk);
-        ing_evt[1].frame_in = 1'b0;
+        be_rsp[1] = '0;
       end
     join
     expect_read(ing_count_addr(1, 13), 32'd0);
@@ -639,14 +674,7 @@ module tb_mtm_regs;
     expect_read(ing_count_addr(1, 13), 32'd1);
 
     // every event counts at its index of the table
-    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) begin
-      repeat (i + 1) begin
-        @(negedge clk);
-        ing_evt[5] = ing_event_at(i);
-        @(negedge clk);
-        ing_evt[5] = '0;
-      end
-    end
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) pulse_ing(5, i, i + 1);
     for (int unsigned i = 0; i < $bits(egr_evt_t); i++) begin
       repeat (i + 1) begin
         @(negedge clk);
@@ -669,6 +697,72 @@ module tb_mtm_regs;
     expect_read(egr_count_addr(5, McDropIndex), '0);
     expect_read(ing_count_addr(4, 0), '0);
     expect_read(ing_count_addr(6, 13), '0);
+
+    // A response present in cycle c is counted in c, so a read set up in c misses it and a read
+    // set up in c + 1 includes it.
+    fork
+      expect_read(ing_count_addr(2, 13), 32'd0);
+      begin
+        @(negedge clk);
+        be_rsp[2] = '{valid: 1'b1, status: RsvOk, accepted: portmap_t'(4)};
+        @(negedge clk);
+        be_rsp[2] = '0;
+      end
+    join
+    fork
+      begin
+        @(negedge clk);
+        expect_read(ing_count_addr(2, 13), 32'd2);
+      end
+      begin
+        @(negedge clk);
+        sched_rsp[2] = '{valid: 1'b1, ok: 1'b1};
+        @(negedge clk);
+        sched_rsp[2] = '0;
+      end
+    join
+
+    // both contexts accepted in one cycle c, the second frame_in counts in c + 1
+    fork
+      begin
+        @(negedge clk);
+        expect_read(ing_count_addr(3, 13), 32'd1);
+      end
+      begin
+        @(negedge clk);
+        be_rsp[3] = '{valid: 1'b1, status: RsvOk, accepted: portmap_t'(8)};
+        sched_rsp[3] = '{valid: 1'b1, ok: 1'b1};
+        @(negedge clk);
+        be_rsp[3] = '0;
+        sched_rsp[3] = '0;
+      end
+    join
+    expect_read(ing_count_addr(3, 13), 32'd2);
+
+    // a refused reservation and a busy first beat in one cycle c, both sched_full by c + 1
+    fork
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        expect_read(ing_count_addr(3, 5), 32'd2);
+      end
+      begin
+        @(negedge clk);
+        sched_rsp[3] = '{valid: 1'b1, ok: 1'b0};
+        ing_evt[3].sched_full = 1'b1;
+        @(negedge clk);
+        sched_rsp[3] = '0;
+        ing_evt[3] = '0;
+      end
+    join
+    expect_read(ing_count_addr(3, 13), 32'd2);
+
+    // a multicast frame that no destination took is counted at the egresses alone
+    @(negedge clk);
+    be_rsp[4] = '{valid: 1'b1, status: RsvDestDrop, accepted: '0};
+    @(negedge clk);
+    be_rsp[4] = '0;
+    for (int unsigned i = 0; i < $bits(ing_evt_t); i++) expect_read(ing_count_addr(4, i), '0);
 
     // saturation on the narrow counter
     repeat ((1 << SmallWidth) + 3) begin
