@@ -992,6 +992,13 @@ otherwise), and the rules above then apply. A trim never comes in the cycle of a
 start, so both counts follow the frames actually on the wire and stay bounded
 while the MAC sends at line rate.
 
+The gate registers ``tx_start_i`` at its input, and the guard band adds a start
+or a trim to F and R in the cycle after it is presented, with the gate times and
+the advance of the cycle it was presented in. The judgement below takes F and R
+with that cycle's start already added, so ``be_fits`` is the same as with the
+counts updated in the cycle of the start. The register affects no other
+output of the gate.
+
 Frames of both classes count in both, and so do frames started while gating is
 disabled. For a query in cycle c, with t = Tg(c + 2), and F and R taken at the
 start of cycle c - 1 (frames started up to cycle c - 2), ``be_fits`` in cycle

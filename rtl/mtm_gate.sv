@@ -44,6 +44,7 @@ module mtm_gate
   logic refused_q;
   refuse_t refuse_q;
   owner_t [GateLead-2:0] owner_q;
+  tx_start_t tx_start_q;
 
   // register window
   reg_state_e reg_state_q;
@@ -131,6 +132,16 @@ module mtm_gate
       for (int k = 0; k < GateLead - 2; k++) begin
         owner_q[k] <= owner_q[k+1];
       end
+    end
+  end
+
+  // The start is registered at the input to keep the egress's output path out of the guard's
+  // count adders. The guard counts it a cycle late and judges with the updated counts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_start_q <= '0;
+    end else begin
+      tx_start_q <= tx_start_i;
     end
   end
 
@@ -386,7 +397,7 @@ module mtm_gate
       .info_i    (info_q),
       .enable_i  (enable_q),
       .query_i   (query_i),
-      .tx_start_i(tx_start_i),
+      .tx_start_i(tx_start_q),
       .status_o  (status_o)
   );
 

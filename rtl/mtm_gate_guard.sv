@@ -21,7 +21,7 @@ module mtm_gate_guard
     input  list_info_t   [1:0] info_i,
     input  logic               enable_i,
     input  gate_query_t        query_i,
-    // both classes occupy the wire, so the class is not used
+    // start of the previous cycle, both classes occupy the wire, so the class is not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  tx_start_t          tx_start_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -68,7 +68,12 @@ module mtm_gate_guard
   gate_ns_t gate_ns_q;
   lag_t lag_q;
   lag_t advance_q;
+  lag_t advance_late_q;
+  logic prev_valid_q;
+  logic late_valid_q;
+  logic late_mark_q;
   busy_t busy_q;
+  busy_t busy_d;
   line_t line_q;
   gate_status_t status_q;
 
@@ -181,14 +186,23 @@ module mtm_gate_guard
   end
 
   // Lag from the previous gate time to the guard point, and advance of the next gate time. Both
-  // are exact only between steps, which is when the slack and the wire model use them.
+  // are exact only between steps, which is when the slack and the wire model use them. The wire
+  // model counts a start a cycle late and takes the advance and the taps of its cycle from here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lag_q <= '0;
       advance_q <= '0;
+      advance_late_q <= '0;
+      prev_valid_q <= 1'b0;
+      late_valid_q <= 1'b0;
+      late_mark_q <= 1'b0;
     end else begin
       lag_q <= lag_t'(tb_i.ns[TapGuard-1] - tb_i.ns[TapGate]);
       advance_q <= lag_t'(tb_i.ns[TapGate-1] - tb_i.ns[TapGate]);
+      advance_late_q <= advance_q;
+      prev_valid_q <= tb_i.valid[TapPrev];
+      late_valid_q <= tb_i.valid[TapGate];
+      late_mark_q <= tb_i.mark[TapGate];
     end
   end
 
@@ -201,12 +215,13 @@ module mtm_gate_guard
 
   // Room before the close, counted from the latest of the gate time and the two busy counts. The
   // room is taken from each of the three side by side and the comparisons only pick one, so the
-  // stage is no deeper than with one busy count.
-  assign line_busy = busy_t'(line_q >> LineFracW);
-  assign busy_over_line = busy_q >= line_busy;
-  assign busy_over_lag = busy_q > busy_t'(lag_q);
+  // stage is no deeper than with one busy count. The counts are a cycle late, so their next values
+  // are the ones of the previous cycle's start.
+  assign line_busy = busy_t'(line_d >> LineFracW);
+  assign busy_over_line = busy_d >= line_busy;
+  assign busy_over_lag = busy_d > busy_t'(lag_q);
   assign line_over_lag = line_busy > busy_t'(lag_q);
-  assign left_busy = {1'b0, room} - (RoomW + 1)'(busy_q);
+  assign left_busy = {1'b0, room} - (RoomW + 1)'(busy_d);
   assign left_line = {1'b0, room} - (RoomW + 1)'(line_busy);
   assign left_lag = {1'b0, room} - (RoomW + 1)'(lag_q);
 
@@ -243,12 +258,13 @@ module mtm_gate_guard
     end
   end
 
-  // Wire model, kept as the busy time left after the previous gate time. A step carries it over
-  // unchanged, an ordinary cycle drains it by the advance. It saturates at BusyFar.
-  assign wire_step = tb_i.mark[TapGate] && tb_i.valid[TapPrev];
+  // Wire model, kept as the busy time left after the gate time two cycles back, since the start
+  // comes a cycle late. A step carries it over unchanged, an ordinary cycle drains it by the
+  // advance. It saturates at BusyFar.
+  assign wire_step = late_mark_q && prev_valid_q;
   assign tx_span = span_t'(tx_start_i.len_bytes) + span_t'(OverheadBytes);
   assign wire_len = tx_start_i.valid ? span_len(tx_span) : '0;
-  assign wire_delta = $signed({1'b0, wire_len}) - $signed((CloseW + 1)'(advance_q));
+  assign wire_delta = $signed({1'b0, wire_len}) - $signed((CloseW + 1)'(advance_late_q));
 
   // bytes that a cut-through frame reserved but did not send leave both counts at its last beat
   assign trim_span = tx_start_i.trim ? span_t'(tx_start_i.trim_bytes) : '0;
@@ -257,20 +273,26 @@ module mtm_gate_guard
 
   assign busy_carry = {1'b0, busy_base} + (BusyW + 1)'(wire_len);
   assign busy_drain = {1'b0, busy_base} + (BusyW + 1)'(wire_delta);
-  assign drained = busy_base <= busy_t'(advance_q);
+  assign drained = busy_base <= busy_t'(advance_late_q);
   assign advance_ordinary = (advance_q >= AdvanceLow) && (advance_q <= AdvanceHigh);
+
+  always_comb begin
+    if (!late_valid_q) begin
+      busy_d = busy_q;
+    end else if (wire_step) begin
+      busy_d = busy_carry[BusyW] ? BusyFar : busy_carry[BusyW-1:0];
+    end else if (drained) begin
+      busy_d = busy_t'(wire_len);
+    end else begin
+      busy_d = busy_drain[BusyW] ? BusyFar : busy_drain[BusyW-1:0];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
-    end else if (tb_i.valid[TapGate]) begin
-      if (wire_step) begin
-        busy_q <= busy_carry[BusyW] ? BusyFar : busy_carry[BusyW-1:0];
-      end else if (drained) begin
-        busy_q <= busy_t'(wire_len);
-      end else begin
-        busy_q <= busy_drain[BusyW] ? BusyFar : busy_drain[BusyW-1:0];
-      end
+    end else begin
+      busy_q <= busy_d;
     end
   end
 
@@ -326,6 +348,7 @@ module mtm_gate_guard
   `MTM_ASSERT_KNOWN(StartKnown, tx_start_i.valid)
   `MTM_ASSERT(AdvanceOrdinary, tb_i.valid[TapPrev] && !tb_i.mark[TapGate] |-> advance_ordinary)
   `MTM_ASSERT(GateTimeCopy, gate_ns_q == tb_i.ns[TapGate])
+  `MTM_ASSERT(LateTaps, late_valid_q == tb_i.valid[TapPrev] && late_mark_q == tb_i.mark[TapPrev])
   `MTM_ASSERT(BusyBelowLimit, busy_q != BusyFar)
   `MTM_ASSERT(LineBelowLimit, line_q != LineFar)
   `MTM_ASSERT(LineAboveFloor, line_q >= LineFloor)
