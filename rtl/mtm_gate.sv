@@ -65,8 +65,8 @@ module mtm_gate
   logic active_list;
   gate_slot_t handover;
 
-  gate_slot_t exec_cur;
-  gate_slot_t resolve_cur;
+  gate_cur_t exec_cur;
+  gate_cur_t resolve_cur;
   gate_slot_t resolve_next;
   logic resolve_hold;
   list_rd_t resolve_rd;

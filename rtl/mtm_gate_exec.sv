@@ -13,13 +13,13 @@ module mtm_gate_exec
     input  list_cfg_t   [1:0] cfg_i,
     input  gate_slot_t        handover_i,
     input  logic              hold_i,
-    input  gate_slot_t        resolve_cur_i,
+    input  gate_cur_t         resolve_cur_i,
     input  gate_slot_t        resolve_next_i,
     output list_rd_t          rd_o,
     output list_rd_t          close_rd_o,
     input  gate_entry_t [1:0] entry_i,
     input  close_t            close_i,
-    output gate_slot_t        cur_o
+    output gate_cur_t         cur_o
 );
 
   typedef enum logic [2:0] {
@@ -32,7 +32,7 @@ module mtm_gate_exec
     FetClose
   } fetch_state_e;
 
-  gate_slot_t cur_q;
+  gate_cur_t cur_q;
   gate_slot_t next_q;
 
   fetch_state_e fetch_q;
@@ -48,7 +48,10 @@ module mtm_gate_exec
   gate_ns_t lead_ns;
   logic load;
   logic take_handover;
+  // an entry that comes into force keeps only the fields of gate_cur_t
+  /* verilator lint_off UNUSEDSIGNAL */
   gate_slot_t upcoming;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic next_due;
   logic handover_due;
   logic event_due;
@@ -66,11 +69,12 @@ module mtm_gate_exec
   // A pending handover replaces the successor when it comes no later than the successor or when
   // it is due. A successor due in the same cycle but earlier than the handover is skipped, because
   // the new list is already in force in that cycle. The successor itself is kept, so that a
-  // cancelled handover leaves the list running.
-  assign next_due = next_q.valid && (lead_ns >= next_q.start);
+  // cancelled handover leaves the list running. The successor starts where the entry in force
+  // stops, and the compares read that stop.
+  assign next_due = next_q.valid && (lead_ns >= cur_q.stop);
   assign handover_due = handover_i.valid && (lead_ns >= handover_i.start);
   assign take_handover = handover_i.valid &&
-                         (handover_due || !next_q.valid || (handover_i.start <= next_q.start));
+                         (handover_due || !next_q.valid || (handover_i.start <= cur_q.stop));
   assign upcoming = take_handover ? handover_i : next_q;
   assign event_due = tb_i.valid[TapLead] && !tb_i.mark[TapLead] &&
                      (take_handover ? handover_due : next_due);
@@ -97,7 +101,7 @@ module mtm_gate_exec
     fetched.index = fetch_index_q;
     fetched.gates = fetch_entry_q.gates;
     fetched.cycle_start = fetch_cycle_start_q;
-    fetched.start = fetch_cycle_start_q + NsW'(fetch_entry_q.offset);
+    fetched.start = cur_q.stop;
     fetched.stop = fetch_cycle_start_q + NsW'(fetch_wrap_q ? fetch_cycle :
                                                          cycle_t'(fetch_succ_offset_q));
     fetched.close_far = fetch_close_q == CloseFar;
@@ -124,7 +128,14 @@ module mtm_gate_exec
       fetch_q <= FetIdle;
     end else if (event_due) begin
       // next entry comes into force, fetch the one after it
-      cur_q <= upcoming;
+      cur_q <= '{
+          valid: upcoming.valid,
+          list: upcoming.list,
+          gates: upcoming.gates,
+          stop: upcoming.stop,
+          close_far: upcoming.close_far,
+          close_gap: upcoming.close_gap
+      };
       next_q.valid <= 1'b0;
       fetch_list_q <= upcoming.list;
       fetch_index_q <= candidate_succ[take_handover];
@@ -190,6 +201,10 @@ module mtm_gate_exec
               (fetch_q == FetClose) && tb_i.valid[TapLead] && !load |-> lead_ns < next_q.start)
   `MTM_ASSERT(EventNotDuringFetch, event_due && !take_handover |-> fetch_q == FetIdle)
   `MTM_ASSERT(SuccessorOwnList, next_q.valid |-> !next_q.handover)
+  `MTM_ASSERT(SuccessorStartsAtStop, next_q.valid |-> next_q.start == cur_q.stop)
+  `MTM_ASSERT(
+      SuccessorAtStop,
+      (fetch_q == FetSum) |-> cur_q.stop == fetch_cycle_start_q + NsW'(fetch_entry_q.offset))
   `MTM_COVER(HandoverEvent, event_due && take_handover)
   `MTM_COVER(HandoverDuringFetch, event_due && take_handover && (fetch_q != FetIdle))
   `MTM_COVER(HandoverOverEvent,

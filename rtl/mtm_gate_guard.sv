@@ -10,10 +10,7 @@ module mtm_gate_guard
     /* verilator lint_off UNUSEDSIGNAL */
     input  gate_tb_t           tb_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // the guard needs the gates, the stop and the close of a slot
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  gate_slot_t         cur_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  gate_cur_t          cur_i,
     // the guard needs the gates, the stop and the close of a slot
     /* verilator lint_off UNUSEDSIGNAL */
     input  gate_slot_t         handover_i,

@@ -153,6 +153,16 @@ package mtm_gate_pkg;
     close_t   close_gap;
   } gate_slot_t;
 
+  // the entry in force, with what the guard and the executor still need of it
+  typedef struct packed {
+    logic     valid;
+    logic     list;
+    gates_t   gates;
+    gate_ns_t stop;
+    logic     close_far;
+    close_t   close_gap;
+  } gate_cur_t;
+
   typedef struct packed {
     logic   en;
     logic   list;

@@ -22,7 +22,7 @@ module mtm_gate_resolve
     input  gate_entry_t [1:0] entry_i,
     input  close_t            close_i,
     output logic              hold_o,
-    output gate_slot_t        cur_o,
+    output gate_cur_t         cur_o,
     output gate_slot_t        next_o
 );
 
@@ -58,19 +58,18 @@ module mtm_gate_resolve
   logic [IndexW-1:0] probe_bit_q;
 
   logic [2:0] read_q;
-  index_t this_index_q;
   index_t next_index_q;
   index_t after_index_q;
   logic wrap_next_q;
   logic wrap_after_q;
-  gate_entry_t this_entry_q;
+  gates_t this_gates_q;
   gate_entry_t next_entry_q;
   offset_t after_offset_q;
   close_t this_close_q;
   close_t next_close_q;
   logic [1:0] build_q;
 
-  gate_slot_t cur_q;
+  gate_cur_t cur_q;
   gate_slot_t next_q;
 
   list_cfg_t cfg;
@@ -82,6 +81,10 @@ module mtm_gate_resolve
   logic [RemW-1:0] rem_two;
   logic take_new;
   index_t probe;
+  gate_ns_t subtrahend;
+  logic [NsW:0] step_less;
+  cycle_t addend;
+  gate_ns_t placed;
 
   assign cfg = cfg_i[list_q];
   assign entry = entry_i[list_q];
@@ -111,6 +114,24 @@ module mtm_gate_resolve
 
   assign probe = found_q | probe_bit_q;
 
+  // One subtraction from the step time, the base at setup and the remainder at the cycle start.
+  // Its borrow tells a step before the base.
+  assign subtrahend = (state_q == ResSetup) ? cfg.base : NsW'(rem_q);
+  assign step_less = {1'b0, step_ns_q} - {1'b0, subtrahend};
+
+  // one adder places the entries in time, a sum a cycle from the last read on
+  always_comb begin
+    if (state_q == ResRead) begin
+      addend = wrap_next_q ? cfg.cycle : cycle_t'(next_entry_q.offset);
+    end else if (build_q == 2'd0) begin
+      addend = wrap_next_q ? cfg.cycle : '0;
+    end else begin
+      addend = wrap_after_q ? cfg.cycle : cycle_t'(after_offset_q);
+    end
+  end
+
+  assign placed = cycle_start_q + NsW'(addend);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ResIdle;
@@ -128,12 +149,11 @@ module mtm_gate_resolve
       probe_wait_q <= 1'b0;
       probe_bit_q <= '0;
       read_q <= '0;
-      this_index_q <= '0;
       next_index_q <= '0;
       after_index_q <= '0;
       wrap_next_q <= 1'b0;
       wrap_after_q <= 1'b0;
-      this_entry_q <= '0;
+      this_gates_q <= '0;
       next_entry_q <= '0;
       after_offset_q <= '0;
       this_close_q <= '0;
@@ -151,8 +171,8 @@ module mtm_gate_resolve
       end else begin
         unique case (state_q)
           ResSetup: begin
-            before_q <= step_ns_q < cfg.base;
-            diff_q <= step_ns_q - cfg.base;
+            before_q <= step_less[NsW];
+            diff_q <= step_less[NsW-1:0];
             rem_q <= '0;
             cycle_triple_q <= TrialW'(cfg.cycle) + TrialW'({cfg.cycle, 1'b0});
             count_q <= '0;
@@ -185,7 +205,7 @@ module mtm_gate_resolve
           // six probes, a read and a compare each
           ResSearch: begin
             if (count_q == CountW'(RemCycles)) begin
-              cycle_start_q <= step_ns_q - NsW'(rem_q);
+              cycle_start_q <= step_less[NsW-1:0];
               count_q <= '0;
             end
             if (!probe_wait_q) begin
@@ -209,12 +229,11 @@ module mtm_gate_resolve
             read_q <= read_q + 1'b1;
             unique case (read_q)
               3'd0: begin
-                this_index_q <= found_q;
                 wrap_next_q  <= (length_t'(found_q) + 1'b1) == cfg.length;
                 next_index_q <= ((length_t'(found_q) + 1'b1) == cfg.length) ? '0 : found_q + 1'b1;
               end
               3'd1: begin
-                this_entry_q <= entry;
+                this_gates_q <= entry.gates;
                 this_close_q <= close_i;
                 wrap_after_q <= (length_t'(next_index_q) + 1'b1) == cfg.length;
                 after_index_q <= ((length_t'(next_index_q) + 1'b1) == cfg.length) ? '0 :
@@ -225,6 +244,7 @@ module mtm_gate_resolve
               end
               3'd3: begin
                 after_offset_q <= entry.offset;
+                cur_q.stop <= placed;
                 next_close_q <= close_i;
                 build_q <= '0;
                 state_q <= ResBuild;
@@ -238,27 +258,21 @@ module mtm_gate_resolve
             unique case (build_q)
               2'd0: begin
                 cur_q.valid <= 1'b1;
-                cur_q.handover <= 1'b0;
                 cur_q.list <= list_q;
-                cur_q.index <= this_index_q;
-                cur_q.gates <= this_entry_q.gates;
-                cur_q.cycle_start <= cycle_start_q;
-                cur_q.start <= cycle_start_q + NsW'(this_entry_q.offset);
-                cur_q.stop <= cycle_start_q + NsW'(wrap_next_q ? cfg.cycle :
-                                                   cycle_t'(next_entry_q.offset));
+                cur_q.gates <= this_gates_q;
                 next_q.valid <= 1'b1;
                 next_q.handover <= 1'b0;
                 next_q.list <= list_q;
                 next_q.index <= next_index_q;
                 next_q.gates <= next_entry_q.gates;
-                next_q.cycle_start <= cycle_start_q + (wrap_next_q ? NsW'(cfg.cycle) : '0);
+                next_q.cycle_start <= placed;
+                cycle_start_q <= placed;
               end
               2'd1: begin
                 cur_q.close_far <= this_close_q == CloseFar;
                 cur_q.close_gap <= this_close_q;
                 next_q.start <= cur_q.stop;
-                next_q.stop <= next_q.cycle_start + NsW'(wrap_after_q ? cfg.cycle :
-                                                        cycle_t'(after_offset_q));
+                next_q.stop <= placed;
               end
               default: begin
                 next_q.close_far <= next_close_q == CloseFar;

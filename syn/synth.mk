@@ -38,3 +38,10 @@ synth-sta:
 	echo "sta $$(( $$(date +%s) - start ))" >> $(SYN_DIR)/mtm_top/runtime.txt
 	python3 syn/report.py --sram-lib $(SRAM_LIB) --out $(SYN_DIR)/summary.txt \
 	  --units $(SYN_DIR)/units --period-ps $(SYN_PERIOD_PS) $(SYN_DIR)/mtm_top
+
+# cells of one gate instance of the large build by sub-unit, outside CI
+.PHONY: synth-gate
+synth-gate:
+	rm -rf $(SYN_DIR)/gate && mkdir -p $(SYN_DIR)/gate
+	$(SYN_ENV) yosys -q -l $(SYN_DIR)/gate/synth.log -c syn/gate_cells.tcl -- $(SYN_DIR)/gate rtl 5
+	python3 syn/gate_cells.py $(SYN_DIR)/gate/stat.txt
