@@ -507,11 +507,18 @@ wire.
      - In every cycle with a valid gate time, F is limited to Tg(y) + R(y + 1)
        + 17 ns, so a slow time input cannot carry F ahead of the line-rate
        count. At the nominal rate the limit is not reached.
-     - Not fixed. A build with the limit, in which F then never decided a
-       query and was dropped from the guard, made ``gate_rate`` report
-       best-effort frames in closed windows at the slowest advance of its
-       slow phase, where the testbench's wire model runs in gate time, and it
-       was withdrawn. Which wire model the limit must satisfy is open.
+     - Fixed (Guard band). Under the limit F never exceeds the line-rate
+       term of the judgement, so the guard band keeps no F of its own, and a
+       slow time input only makes the judgement late by at most 10.4% of R
+       and 17 ns. The wire the limit must satisfy is the one of Frames on the
+       wire, frames at line rate in block time. The gate-time busy count of
+       the top-level gate checker followed the old F and no longer delays a
+       frame there, and frames queued behind another are judged on the MAC's
+       line records. Unit test of the gate (2,000,000 back-to-back 64-byte
+       frames at an advance of 14.0 ns with gating disabled, then best effort
+       resumes within one frame time of each of four openings). Top-level
+       test ``gate_slow`` (200 frames of 1,522 bytes in the same shape, three
+       openings), with ``gate_rate`` and ``gate_schedule`` on both builds.
 
 Findings on ring segments lent to the pool
 ------------------------------------------
@@ -725,3 +732,28 @@ ideal replay, so only the hot-spot tests can settle the target.
      - The hot-spot document has the new ratios and leaves out the storage
        figures. The testbench still scales by 1,024 words.
        ``make hotspot`` (hotspot4, hotspot8).
+
+Changes to the guard band after the reviews
+-------------------------------------------
+
+The change below was made after the last review of the guard band and has not
+been reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Change
+     - Reason
+     - Covered by
+   * - The gate registers ``tx_start_i`` at its input. The guard band adds a
+       start or a trim to R a cycle later and judges a query with the count
+       already updated by it, so ``be_fits`` is unchanged.
+     - The path from ``tx_start_i`` through the line-rate count missed
+       setup after global routing in the unit layout of ``mtm_gate`` (Layout,
+       state of the unit runs).
+     - ``unit_gate`` checks ``be_fits`` in every cycle against the
+       specification's counts, with starts two cycles before a query. The
+       worst setup slack of the gate alone after synthesis went from
+       2.629 ns (input ``tx_start_i`` into the guard's wire counts) to
+       3.218 ns (``make synth``, unit timing).

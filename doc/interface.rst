@@ -974,12 +974,23 @@ after reset and changes only in cycles y with a valid gate time:
 * in a cycle whose gate time comes from a step and whose previous cycle had a
   valid gate time, F becomes Tg(y) + max(0, F - Tg(y - 1)), plus W(L) when
   ``tx_start_i`` is valid,
-* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L).
+* otherwise, when ``tx_start_i`` is valid, F becomes max(F, Tg(y)) + W(L),
+* F is then lowered to Tg(y) + 17 ns + R(y + 1) where it is larger, with R
+  rounded down to whole nanoseconds.
 
 R(y) is the wire time left at the start of cycle y, a multiple of 1/8 ns. R is
 0 after reset, and in every cycle y, R(y + 1) = max(0, R(y) + W(L) - 15.625 ns),
 with W(L) counted when ``tx_start_i`` is valid. R does not depend on the time
 input, so a step leaves it unchanged.
+
+The limit on F matters only while the time input runs slow. A frame adds W(L)
+to F, but over its wire time the gate time advances by less than W(L), so
+without the limit F would run ahead of the wire by a share of every run of
+back-to-back frames (12 ms after 60 s at 200 ppm slow, 6.2 s at the slowest
+ordinary advance). Under the limit F is never above the third term of the
+judgement below, so F never decides a query and the guard band does not keep
+it. The judgement then stands on R alone, which counts the wire at line rate
+whatever the time input does.
 
 The egress starts a cut-through frame with L set to its reserved length in
 bytes, 4 x (rsv_words - 1), because its final length is not known yet. When
@@ -993,11 +1004,10 @@ start, so both counts follow the frames actually on the wire and stay bounded
 while the MAC sends at line rate.
 
 The gate registers ``tx_start_i`` at its input, and the guard band adds a start
-or a trim to F and R in the cycle after it is presented, with the gate times and
-the advance of the cycle it was presented in. The judgement below takes F and R
-with that cycle's start already added, so ``be_fits`` is the same as with the
-counts updated in the cycle of the start. The register affects no other
-output of the gate.
+or a trim to its count of R in the cycle after it is presented. The judgement
+below takes R with that cycle's start already added, so ``be_fits`` is the same
+as with the count updated in the cycle of the start. The register affects no
+other output of the gate.
 
 Frames of both classes count in both, and so do frames started while gating is
 disabled. For a query in cycle c, with t = Tg(c + 2), and F and R taken at the
@@ -1084,8 +1094,16 @@ The terms of the judgement give that bound:
   for any length), the fraction of the time input (1 ns), the cycle in which
   the MAC may take the first beat after the wire has become free (15.63 ns),
   rounding and 11 ns to spare,
-* F keeps the nominal count in gate time, so no frame is admitted that the
-  nominal count alone would refuse.
+* F, held to the line-rate count, adds nothing to the bound.
+
+A slow time input only makes the judgement err on the safe side, and by a
+bounded amount. At a steady advance of a (in 1/256 ns) the wire left at the
+start of cycle c - 1 ends R x a / 4000 of gate time later, and that cycle starts
+at or after Tg(c - 2), so the judgement places the end at most
+R x (4097/4096 - a/4000) + 17 ns too late. At the slowest ordinary advance
+(3584, 14.0 ns) that is 10.4% of R and 17 ns, at most 1,303 ns behind a frame
+of 1522 bytes. After a close, best effort therefore resumes within one
+frame time of the opening however long the wire was busy before.
 
 Beyond the range the same rule applies. With the time input running fast by a
 fraction e, a frame can then end after X by up to

@@ -52,7 +52,6 @@ module mtm_gate_guard
   } slack_stage_t;
 
   localparam room_t RoomFar = '1;
-  localparam busy_t BusyFar = '1;
   localparam line_t LineFar = '1;
   localparam line_t LineFloor = line_t'(LineFloorNs << LineFracW);
   localparam logic [LineW:0] LineLow = (LineW + 1)'(LineFloor) + (LineW + 1)'(LineDrain);
@@ -64,13 +63,6 @@ module mtm_gate_guard
   slack_stage_t slack_q;
   gate_ns_t gate_ns_q;
   lag_t lag_q;
-  lag_t advance_q;
-  lag_t advance_late_q;
-  logic prev_valid_q;
-  logic late_valid_q;
-  logic late_mark_q;
-  busy_t busy_q;
-  busy_t busy_d;
   line_t line_q;
   gate_status_t status_q;
 
@@ -84,30 +76,18 @@ module mtm_gate_guard
   room_t room_handover;
   room_t room_handover_start;
   logic [RoomW:0] left;
-  logic [RoomW:0] left_busy;
-  logic [RoomW:0] left_line;
-  logic [RoomW:0] left_lag;
   logic blank;
-  logic wire_step;
-  close_t wire_len;
-  logic signed [CloseW:0] wire_delta;
-  logic [BusyW:0] busy_carry;
-  logic [BusyW:0] busy_drain;
-  logic drained;
+  lag_t advance;
   logic advance_ordinary;
   span_t tx_span;
   span_t trim_span;
-  close_t trim_len;
-  busy_t busy_base;
   line_t line_trim;
   line_t line_base;
   logic [LineW:0] line_sum;
   logic [LineW:0] line_diff;
   line_t line_d;
   busy_t line_busy;
-  logic busy_over_line;
-  logic busy_over_lag;
-  logic line_over_lag;
+  busy_t reach;
 
   // the concatenations of span_len and line_add stand for these products
   if ((ByteNs != (1 << ByteShift)) ||
@@ -132,11 +112,6 @@ module mtm_gate_guard
       return RoomFar;
     end
     return room_t'(diff);
-  endfunction
-
-  // wire time of a byte span
-  function automatic close_t span_len(span_t span);
-    return close_t'({span, ByteShift'(0)});
   endfunction
 
   // gate state on its way to the gate time
@@ -182,24 +157,13 @@ module mtm_gate_guard
     close_d.handover_start_room = room_handover_start;
   end
 
-  // Lag from the previous gate time to the guard point, and advance of the next gate time. Both
-  // are exact only between steps, which is when the slack and the wire model use them. The wire
-  // model counts a start a cycle late and takes the advance and the taps of its cycle from here.
+  // Lag from the previous gate time to the guard point. It is exact only between steps, which is
+  // when the slack uses it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lag_q <= '0;
-      advance_q <= '0;
-      advance_late_q <= '0;
-      prev_valid_q <= 1'b0;
-      late_valid_q <= 1'b0;
-      late_mark_q <= 1'b0;
     end else begin
       lag_q <= lag_t'(tb_i.ns[TapGuard-1] - tb_i.ns[TapGate]);
-      advance_q <= lag_t'(tb_i.ns[TapGate-1] - tb_i.ns[TapGate]);
-      advance_late_q <= advance_q;
-      prev_valid_q <= tb_i.valid[TapPrev];
-      late_valid_q <= tb_i.valid[TapGate];
-      late_mark_q <= tb_i.mark[TapGate];
     end
   end
 
@@ -210,27 +174,12 @@ module mtm_gate_guard
   assign distant = use_handover ? close_q.handover_distant : close_q.cur_distant;
   assign room = use_handover ? close_q.handover_room : close_q.cur_room;
 
-  // Room before the close, counted from the latest of the gate time and the two busy counts. The
-  // room is taken from each of the three side by side and the comparisons only pick one, so the
-  // stage is no deeper than with one busy count. The counts are a cycle late, so their next values
-  // are the ones of the previous cycle's start.
+  // Room before the close, counted from the later of the gate time and the line-rate count. The
+  // count is a cycle late, so its next value is the one with the previous cycle's start. The
+  // nominal count F is held below the line-rate count, so it never decides and is not kept.
   assign line_busy = busy_t'(line_d >> LineFracW);
-  assign busy_over_line = busy_d >= line_busy;
-  assign busy_over_lag = busy_d > busy_t'(lag_q);
-  assign line_over_lag = line_busy > busy_t'(lag_q);
-  assign left_busy = {1'b0, room} - (RoomW + 1)'(busy_d);
-  assign left_line = {1'b0, room} - (RoomW + 1)'(line_busy);
-  assign left_lag = {1'b0, room} - (RoomW + 1)'(lag_q);
-
-  always_comb begin
-    if (busy_over_line && busy_over_lag) begin
-      left = left_busy;
-    end else if (!busy_over_line && line_over_lag) begin
-      left = left_line;
-    end else begin
-      left = left_lag;
-    end
-  end
+  assign reach = (line_busy > busy_t'(lag_q)) ? line_busy : busy_t'(lag_q);
+  assign left = {1'b0, room} - (RoomW + 1)'(reach);
 
   // hold be_fits low while the gate time and the wire busy time straddle a step
   assign blank = |(tb_i.mark[TapPrev-1:TapGuard] & tb_i.valid[TapPrev-1:TapGuard]);
@@ -255,47 +204,13 @@ module mtm_gate_guard
     end
   end
 
-  // Wire model, kept as the busy time left after the gate time two cycles back, since the start
-  // comes a cycle late. A step carries it over unchanged, an ordinary cycle drains it by the
-  // advance. It saturates at BusyFar.
-  assign wire_step = late_mark_q && prev_valid_q;
-  assign tx_span = span_t'(tx_start_i.len_bytes) + span_t'(OverheadBytes);
-  assign wire_len = tx_start_i.valid ? span_len(tx_span) : '0;
-  assign wire_delta = $signed({1'b0, wire_len}) - $signed((CloseW + 1)'(advance_late_q));
-
-  // bytes that a cut-through frame reserved but did not send leave both counts at its last beat
+  // frame and trimmed bytes, a cut-through frame hands back at its last beat what it did not send
+  assign tx_span   = span_t'(tx_start_i.len_bytes) + span_t'(OverheadBytes);
   assign trim_span = tx_start_i.trim ? span_t'(tx_start_i.trim_bytes) : '0;
-  assign trim_len = span_len(trim_span);
-  assign busy_base = (busy_q > busy_t'(trim_len)) ? busy_q - busy_t'(trim_len) : '0;
-
-  assign busy_carry = {1'b0, busy_base} + (BusyW + 1)'(wire_len);
-  assign busy_drain = {1'b0, busy_base} + (BusyW + 1)'(wire_delta);
-  assign drained = busy_base <= busy_t'(advance_late_q);
-  assign advance_ordinary = (advance_q >= AdvanceLow) && (advance_q <= AdvanceHigh);
-
-  always_comb begin
-    if (!late_valid_q) begin
-      busy_d = busy_q;
-    end else if (wire_step) begin
-      busy_d = busy_carry[BusyW] ? BusyFar : busy_carry[BusyW-1:0];
-    end else if (drained) begin
-      busy_d = busy_t'(wire_len);
-    end else begin
-      busy_d = busy_drain[BusyW] ? BusyFar : busy_drain[BusyW-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      busy_q <= '0;
-    end else begin
-      busy_q <= busy_d;
-    end
-  end
 
   // Line-rate count of the wire, drained by the block clock whatever the time input does. It
   // rests at LineFloor, 17 ns for one advance and the fraction of the time input, so that its
-  // nanosecond part is a busy time after the previous gate time like busy_q.
+  // nanosecond part is a busy time after the previous gate time.
   assign line_trim = line_add(trim_span);
   assign line_base = (line_q > LineFloor + line_trim) ? line_q - line_trim : LineFloor;
   assign line_sum  = {1'b0, line_base} + (LineW + 1)'(tx_start_i.valid ? line_add(tx_span) : '0);
@@ -343,13 +258,15 @@ module mtm_gate_guard
   `MTM_ASSERT_KNOWN(StatusKnown, status_o)
   `MTM_ASSERT_KNOWN(QueryKnown, query_i.valid)
   `MTM_ASSERT_KNOWN(StartKnown, tx_start_i.valid)
+  // the lag is only exact while the advance is ordinary
+  assign advance = lag_t'(tb_i.ns[TapGate] - tb_i.ns[TapPrev]);
+  assign advance_ordinary = (advance >= AdvanceLow) && (advance <= AdvanceHigh);
+
   `MTM_ASSERT(AdvanceOrdinary, tb_i.valid[TapPrev] && !tb_i.mark[TapGate] |-> advance_ordinary)
   `MTM_ASSERT(GateTimeCopy, gate_ns_q == tb_i.ns[TapGate])
-  `MTM_ASSERT(LateTaps, late_valid_q == tb_i.valid[TapPrev] && late_mark_q == tb_i.mark[TapPrev])
-  `MTM_ASSERT(BusyBelowLimit, busy_q != BusyFar)
   `MTM_ASSERT(LineBelowLimit, line_q != LineFar)
   `MTM_ASSERT(LineAboveFloor, line_q >= LineFloor)
-  `MTM_COVER(LineAboveBusy, !busy_over_line && line_over_lag)
+  `MTM_COVER(LineAboveLag, line_busy > busy_t'(lag_q))
   `MTM_COVER(CloseFromHandover, use_handover)
 
 endmodule
