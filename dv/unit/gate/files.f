@@ -8,5 +8,6 @@ rtl/mtm_gate_resolve.sv
 rtl/mtm_gate_exec.sv
 rtl/mtm_gate_guard.sv
 rtl/mtm_gate.sv
+dv/unit/gate/tb_mtm_gate_slow.sv
 dv/unit/gate/tb_mtm_gate.sv
 dv/tb/cover/mtm_cover_gate_exec.sv

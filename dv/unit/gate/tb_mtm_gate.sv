@@ -44,7 +44,13 @@ module tb_mtm_gate;
   int   cyc = 0;
   int   first = 0;
 
-  always #5 clk = ~clk;
+  // the clock stops when the main scenario hands over to the slow-input run
+  bit   main_done = 1'b0;
+  logic slow_done;
+
+  initial begin
+    while (!main_done) #5 clk = ~clk;
+  end
 
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -80,6 +86,11 @@ module tb_mtm_gate;
       .query_i   (query),
       .status_o  (status),
       .tx_start_i(tx)
+  );
+
+  tb_mtm_gate_slow u_slow (
+      .start_i(main_done),
+      .done_o (slow_done)
   );
 
   // time input history, hist[c] is the time input during cycle c
@@ -731,6 +742,10 @@ module tb_mtm_gate;
           frames_started++;
         end
         w = start + wire_of(int'(tx.len_bytes));
+      end
+      // F is held to the line-rate count
+      if (w > gate_ns(k) + LineFloor + line8_at[k+1] / 8) begin
+        w = gate_ns(k) + LineFloor + line8_at[k+1] / 8;
       end
       wire_at[k+1] = w;
     end else begin
@@ -1422,6 +1437,8 @@ module tb_mtm_gate;
              cancels_taken, cancels_refused);
     $display("openings of the longest window taking the frame %0d, resolver worst case %0d cycles",
              first_fits, resolve_worst);
+    main_done = 1'b1;
+    wait (slow_done);
     $display("PASS");
     $finish;
   end
