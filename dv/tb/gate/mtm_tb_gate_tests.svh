@@ -1154,6 +1154,65 @@
                                name, totals.short_spare, SpareNs));
   endfunction
 
+  // Best effort back to back for a long run with gating disabled and the time input at its
+  // slowest ordinary advance, then gating enabled under a list that closes best effort for 20 us
+  // of every 100 us. After each close best effort must resume within one frame time.
+  task automatic test_gate_slow();
+    int port;
+    int src;
+    int frames;
+    int after;
+    mtm_gate_list list;
+    mtm_frame sent[$];
+    longint enabled_tg;
+    longint opening;
+    longint worst;
+
+    frames = 200;
+    after = 30;
+    void'($value$plusargs("frames=%d", frames));
+    port = 3;
+    src = 12 % NumPorts;
+    gate_start(1'b0, 3584);
+
+    list = new(input_now() + 60_000);
+    list.add(20_000, 1'b1, 1'b0);
+    list.add(80_000, 1'b1, 1'b1);
+    gate_program(port, list);
+    gate_write(port, GateControl, 32'h0);
+    gate.ports[port].set_enable(1'b0);
+
+    for (int i = 0; i < frames + after; i++) sent.push_back(send(src, port_bit(port), 1'b0, 0,
+                                                                 MaxFrameBytes));
+    while (gate.ports[port].frames < frames) @(posedge clk);
+    gate_write(port, GateControl, 32'h1);
+    gate.ports[port].set_enable(1'b1);
+    enabled_tg = gate.gate_ns(gate.now);
+    drain();
+    check_counters();
+    gate_report();
+
+    // the first three openings after the enable
+    opening = list.base + 20_000 + ((enabled_tg - list.base - 20_000) / 100_000 + 1) * 100_000;
+    worst = 0;
+    for (int k = 0; k < 3; k++) begin
+      longint first = -1;
+      foreach (sent[i]) begin
+        longint t = start_time_of(port, sent[i]);
+        if (t >= opening && (first < 0 || t < first)) first = t;
+      end
+      if (first < 0 || first - opening > wire_ns(MaxFrameBytes))
+        mtm_log::error($sformatf(
+                       "gate %0d best effort after the opening at gate time %0d resumed at %0d, later than one frame time (%0d ns)",
+                       port, opening, first, wire_ns(MaxFrameBytes)));
+      else if (first - opening > worst) worst = first - opening;
+      $display("opening at gate time %0d: first best-effort frame at %0d", opening, first);
+      opening += 100_000;
+    end
+    $display("gate_slow: %0d frames of %0d bytes with gating disabled at an advance of 14.0 ns, best effort resumed at most %0d ns after an opening",
+             frames, MaxFrameBytes, worst);
+  endtask
+
   task automatic gate_expect_error(bit write, int port, int unsigned offset, word_t wdata,
                                    bit expected, string what);
     word_t rdata;
@@ -1249,6 +1308,7 @@
       "latency_gated": test_latency_gated();
       "gate_commit": test_gate_commit();
       "gate_cancel": test_gate_cancel();
+      "gate_slow": test_gate_slow();
       default: $fatal(1, "unknown test %0s", name);
     endcase
   endtask
