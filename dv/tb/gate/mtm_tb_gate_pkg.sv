@@ -62,10 +62,6 @@ package mtm_tb_gate_pkg;
     return ($unsigned(a) > $unsigned(b)) ? a : b;
   endfunction
 
-  function automatic longint carry(longint free, longint now, longint prev);
-    return ($unsigned(free) > $unsigned(prev)) ? now + (free - prev) : now;
-  endfunction
-
   class mtm_gate_list;
     longint base;
     longint cycle;
@@ -223,14 +219,6 @@ package mtm_tb_gate_pkg;
     longint cycles_seen;
     longint last_cycle_number = -2;
 
-    // wire model
-    longint wire_free;
-    bit wire_open;
-    longint open_free;
-    longint open_tg;
-    longint carry_now[$];
-    longint carry_prev[$];
-
     // egress frame in progress
     bit busy;
     longint first_valid = -1;
@@ -316,8 +304,7 @@ package mtm_tb_gate_pkg;
       return sched_ring[cycle%HistoryDepth];
     endfunction
 
-    function void update(longint now, bit valid, longint tg, bit step, bit prev_valid,
-                         longint tg_prev);
+    function void update(longint now, bit valid, longint tg);
       mtm_gate_list list;
       longint number;
       if (valid && view.pending != null && tg >= view.pending.base) begin
@@ -333,16 +320,6 @@ package mtm_tb_gate_pkg;
         number = list.cycle_number(tg);
         if (number >= 0 && number != last_cycle_number) cycles_seen++;
         last_cycle_number = number;
-      end
-
-      // busy time carried across a step
-      if (valid && step && prev_valid) begin
-        if (wire_open) begin
-          carry_now.push_back(tg);
-          carry_prev.push_back(tg_prev);
-        end else begin
-          wire_free = carry(wire_free, tg, tg_prev);
-        end
       end
     endfunction
   endclass
@@ -496,7 +473,6 @@ package mtm_tb_gate_pkg;
       bit step;
       bit valid;
       longint tg;
-      longint tg_prev;
 
       now++;
       value = {time_ns, time_frac};
@@ -530,15 +506,13 @@ package mtm_tb_gate_pkg;
 
       valid = gate_valid(now);
       tg = valid ? gate_ns(now) : 0;
-      tg_prev = gate_valid(now - 1) ? gate_ns(now - 1) : 0;
-      for (int p = 0; p < NumPorts; p++)
-      ports[p].update(now, valid, tg, valid && gate_step(now), gate_valid(now - 1), tg_prev);
+      for (int p = 0; p < NumPorts; p++) ports[p].update(now, valid, tg);
 
       if (!active || !rst_n) return;
 
       for (int p = 0; p < NumPorts; p++) begin
         ingress_beat(p, s_tvalid[p] && s_tready[p], s_tdata[p], s_tlast[p], s_tuser[p]);
-        egress_beat(p, m_tvalid[p], m_tready[p], m_tdata[p], m_tkeep[p], m_tlast[p], valid, tg);
+        egress_beat(p, m_tvalid[p], m_tready[p], m_tdata[p], m_tkeep[p], m_tlast[p], tg);
         wire_poll(ports[p]);
       end
     endfunction
@@ -723,7 +697,7 @@ package mtm_tb_gate_pkg;
     endfunction
 
     function void egress_beat(int p, bit tvalid, bit tready, word_t data, keep_t keep, bit last,
-                              bit valid, longint tg);
+                              longint tg);
       mtm_gate_port g = ports[p];
 
       // first beat presented
@@ -735,13 +709,6 @@ package mtm_tb_gate_pkg;
         g.start_sched = data[15:8] == MarkSched;
         g.words.delete();
         g.bytes = 0;
-        if (valid) begin
-          g.wire_open = 1;
-          g.open_free = g.wire_free;
-          g.open_tg   = tg;
-          g.carry_now.delete();
-          g.carry_prev.delete();
-        end
       end
       if (!(tvalid && tready)) return;
       g.words.push_back(data);
@@ -765,7 +732,6 @@ package mtm_tb_gate_pkg;
     endfunction
 
     function void frame_done(mtm_gate_port g);
-      longint free;
       longint wire_start;
       longint wire_end;
       longint close;
@@ -777,17 +743,11 @@ package mtm_tb_gate_pkg;
       g.start_gate_time[id] = g.start_tg;
       wire_queue(g, id);
 
-      // wire time, with the steps seen while the length was unknown
-      if (g.wire_open) begin
-        free = max_of(g.open_free, g.open_tg) + wire_ns(g.bytes);
-        foreach (g.carry_now[i]) free = carry(free, g.carry_now[i], g.carry_prev[i]);
-        g.wire_free = free;
-        g.wire_open = 0;
-      end
-
-      // best effort against the schedule of its first cycle
+      // Best effort against the schedule of its first cycle. The nominal busy time in gate time is
+      // held to the line-rate count, so it no longer delays the frame here, and a frame queued
+      // behind another is judged on the line records of the MAC (wire_judge).
       if (!g.start_sched && check_be && gate_valid(g.start_cycle) && g.start_view.enabled) begin
-        wire_start = max_of(g.open_free, g.start_tg);
+        wire_start = g.start_tg;
         wire_end = wire_start + guarded_ns(g.bytes) + be_margin;
         close = g.start_view.first_be_close(g.start_tg, wire_end);
         g.be_checked++;
