@@ -756,4 +756,6 @@ been reviewed.
        specification's counts, with starts two cycles before a query. The
        worst setup slack of the gate alone after synthesis went from
        2.629 ns (input ``tx_start_i`` into the guard's wire counts) to
-       3.218 ns (``make synth``, unit timing).
+       3.218 ns (registered start into the guard's slack), and to 3.301 ns
+       (list check, outside the guard) once the guard kept no F (unit timing
+       of ``make synth``).
