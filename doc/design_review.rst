@@ -518,7 +518,7 @@ wire.
        frames at an advance of 14.0 ns with gating disabled, then best effort
        resumes within one frame time of each of four openings). Top-level
        test ``gate_slow`` (200 frames of 1,522 bytes in the same shape, three
-       openings), which passes on the small build (best effort resumed at
+       openings), which passes on both builds (best effort resumed at
        most 12 ns after an opening). ``gate_rate`` and ``gate_schedule`` have
        not yet completed on this version.
 
