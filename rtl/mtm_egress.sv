@@ -243,8 +243,7 @@ module mtm_egress
   // A scheduled frame is presented FreeLatency cycles after the last beat of the frame before it
   // is taken, whatever was read ahead. The time covers a header and first word read after a
   // best-effort frame read ahead is put back in the cycle the last beat is taken.
-  assign free_age_d = m_tvalid_o ? '0 :
-      (free_age_q == FreeDecide) ? free_age_q : free_age_q + 1'b1;
+  assign free_age_d = m_tvalid_o ? '0 : (free_age_q == FreeDecide) ? free_age_q : free_age_q + 1'b1;
 
   // A line-rate writer with the late second word has 1 + floor(125 * (age - 2) / 256) data words
   // behind the frontier, and the check allows it PaceLag cycles of write retries.
