@@ -765,3 +765,68 @@ been reviewed.
        3.218 ns (registered start into the guard's slack), and to 3.301 ns
        (list check, outside the guard) once the guard kept no F (unit timing
        of ``make synth``).
+
+Findings on the guard band, scheduled start, counter and version changes
+------------------------------------------------------------------------
+
+The seventh review covered four changes: the guard band with ``tx_start_i``
+registered and without F, the scheduled start at max(R + 10, E + 8) with a
+frame waiting from R + 2, reservation outcomes counted from the responses of
+the reserve with a backlog of two bits, and the G field of ``BUILD`` with the
+``VERSION`` register.
+
+Three of the changes held in every case worked through. The limit keeps F at
+or below the third term of the judgement in every cycle, steps and trims
+included, so dropping F changes no answer. At the fastest covered advance a
+64-byte frame queued behind a 1,522-byte frame, with the close at its judged
+end, still ends about 16 ns before the close. At the slowest advance the
+judgement is late by at most 1,303 ns and never early. The registered start
+and trim move the count by one cycle only, and the egress asks nothing in the
+two cycles after a start. A port gives at most two events to frame_in or
+sched_full in one cycle, but each frame gives one event and a port takes at
+most one frame a cycle, so two events cannot repeat every cycle and the
+backlog stays at one or below. ``BUILD`` reads 0x01020710 on the large build
+and 0x01020608 on the small build, ``VERSION`` reads 0x00000100 on both, and
+an earlier block answers 0x002C with PSLVERR. The start rule fails as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 45
+     - The MAC of a scheduled port sends an 8-byte preamble from the cycle in
+       which it takes a first beat and takes every later beat in the cycle in
+       which its first byte goes on the line, which the specification allows
+       (it may stall). A stream with a maximum length of 1,522 bytes sends
+       1,522-byte frames back to back at line rate with its gate open. The
+       first frame arrives in cycle 0, starts in cycle 11, and its last beat
+       is taken in cycle 793 (11 + 4.096 + 380 x 2.048). The second arrives
+       789.5 cycles later, in cycle 789 or 790, and starts at
+       max(R + 10, E + 8) = 801, so its latency is 11 or 12 cycles by arrival
+       phase. Each later frame starts 790 cycles after the one before, half a
+       cycle more than its wire time, so the latency grows by about 0.5
+       cycles a frame and the port falls below line rate. Once the lag passes
+       about 780 cycles (some 1,570 frames) a new frame finds two reserved
+       frames of 382 words in its 1,024-word queue and is dropped as
+       sched_full. With 1,521-byte frames the second frame already sees 12 or
+       13 cycles. The testbench MAC takes the first beat when it is offered
+       and then one beat every 32 ns, which keeps E at or below R in this
+       stream, so ``latency`` cannot show the fault.
+     - high
+     - When the last beat of a frame is first presented, in cycle P, the
+       egress cuts its FIFO back behind that beat, which puts back any
+       best-effort words read ahead, and reads the next scheduled header
+       behind it. The 8 cycles then count from P, and a scheduled frame starts
+       in the first cycle s at or after max(R + 10, P + 8, E + 1) with its gate
+       open from s - 8 to s - 1, so the start no longer waits for the MAC to
+       take the last beat. Scheduled frames states the MAC timing on which
+       the 11 cycles rely.
+     - Open. Top-level test ``latency`` with the scheduled port's MAC taking
+       each beat when its first byte goes on the line, run with 1,521- and
+       1,522-byte frames back to back, which must show 11 cycles for every
+       frame and no sched_full drop.
