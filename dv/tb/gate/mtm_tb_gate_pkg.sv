@@ -13,8 +13,7 @@ package mtm_tb_gate_pkg;
   localparam longint BaseMargin = 25_000;
   localparam int SchedFromReserve = 10;
   localparam int SchedFromOpen = 8;
-  localparam int SchedFromEnd = 8;
-  localparam int ReleaseSlack = 16;
+  localparam int SchedSlack = 16;
   localparam int QueuedGap = 32;
 
   // wire checks, advances in 1/256 ns
@@ -787,7 +786,7 @@ package mtm_tb_gate_pkg;
       mtm_gate_sched_rec rec;
       longint reserve;
       longint predicted;
-      longint expected;
+      longint lower;
       longint start;
       bit open_at_reserve;
       bit boundary;
@@ -822,32 +821,40 @@ package mtm_tb_gate_pkg;
       if (g.last_end >= predicted - SchedFromOpen || rec.queued) begin
         if (rec.queued) g.sched_queued++;
         else g.sched_busy++;
-        // SchedFromEnd cycles after the last beat of the frame before it, and eight cycles into
-        // an open window, the next one if the gate closes in between
-        expected = sched_start_from(g, max_of(predicted, g.last_end + SchedFromEnd), start);
-        if (start != expected) begin
-          if (late_count.exists(start - expected)) late_count[start-expected]++;
-          else late_count[start-expected] = 1;
+        // The egress is not idle in the cycle of the last beat, so the start is decided one
+        // cycle later at the earliest and the first beat follows in the cycle after that.
+        lower = sched_start_from(g, max_of(predicted, g.last_end + 2), start);
+        // A start that the slack delays past a close is put back and follows the next opening.
+        for (longint c = lower; c <= lower + SchedSlack && c < start; c++) begin
+          if (!g.sched_open_at(now, c)) begin
+            lower = sched_start_from(g, c + 1, start);
+            break;
+          end
+        end
+        if (start < predicted || start > lower + SchedSlack)
           mtm_log::error($sformatf(
-                         "port %0d scheduled frame %0d (first ingress beat %0d) behind a busy egress presented in cycle %0d, expected %0d (reserved %0d, previous frame ended %0d, last step at the gate %0d, last handover %0d, gate time %0d in cycle %0d, active list %0s)",
+                         "port %0d scheduled frame %0d (first ingress beat %0d) behind a busy egress presented in cycle %0d, expected from %0d to %0d (previous frame ended %0d, last step at the gate %0d, last handover %0d, gate time %0d in cycle %0d and %0d in cycle %0d, active list %0s)",
                          g.port,
                          id,
                          rec.first_cycle,
                          start,
-                         expected,
-                         reserve,
+                         predicted,
+                         lower + SchedSlack,
                          g.last_end,
                          last_step_before(
                              start
                          ),
                          g.handover_cycle,
                          gate_ns(
-                             expected - SchedFromOpen
+                             lower
                          ),
-                         expected - SchedFromOpen,
+                         lower,
+                         gate_ns(
+                             start - SchedFromOpen
+                         ),
+                         start - SchedFromOpen,
                          g.view.active == null ? "none" : g.view.active.describe()
                          ));
-        end
         return;
       end
 

@@ -513,7 +513,7 @@
       foreach (env.model.all[k]) begin
         mtm_expect f = env.model.all[k];
         if (!f.cls || !f.delivered || f.dst != e.dst || f.first_cycle + 1 >= reserve) continue;
-        if (gate.ports[e.dst].ends.exists(f.id) && gate.ports[e.dst].ends[f.id] + ReleaseSlack < reserve)
+        if (gate.ports[e.dst].ends.exists(f.id) && gate.ports[e.dst].ends[f.id] + SchedSlack < reserve)
           continue;
         held += (stream_len[f.stream-1] + 3) / 4 + 1;
       end
