@@ -742,8 +742,8 @@ ideal replay, so only the hot-spot tests can settle the target.
 Changes to the guard band after the reviews
 -------------------------------------------
 
-The change below was made after the last review of the guard band and has not
-been reviewed.
+The change below was made after the sixth review of the guard band. The
+seventh review (below) covers it.
 
 .. list-table::
    :header-rows: 1
@@ -826,7 +826,11 @@ an earlier block answers 0x002C with PSLVERR. The start rule fails as below.
        open from s - 8 to s - 1, so the start no longer waits for the MAC to
        take the last beat. Scheduled frames states the MAC timing on which
        the 11 cycles rely.
-     - Open. Top-level test ``latency`` with the scheduled port's MAC taking
-       each beat when its first byte goes on the line, run with 1,521- and
-       1,522-byte frames back to back, which must show 11 cycles for every
-       frame and no sched_full drop.
+     - The E + 8 rule is withdrawn, and a scheduled frame starts by
+       max(R + 10, g + 8) with its egress idle in the cycle before, as before
+       the rule. In this case the second frame then starts at R + 10, because
+       E + 1 = 794 is earlier. The put-back case keeps the 16-cycle allowance
+       of Scheduled frames. Open: the top-level test ``latency`` with such a
+       MAC and 1,521- and 1,522-byte frames back to back, which must show
+       11 cycles for every frame and no sched_full drop, has not been
+       written.

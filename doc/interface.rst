@@ -834,32 +834,25 @@ Scheduled frames
 
 Let R be the cycle in which a scheduled frame is reserved. R is c0 + 1, where
 c0 is the cycle its first ingress beat is accepted, unless the frame waited
-behind its port's previous scheduled frame (see Write path). Let E be the
-cycle in which the MAC takes the last beat of the frame before it on the port,
-of either class. A scheduled frame starts cut-through at a fixed time after the
-later of R and E. Its first beat is presented in the first cycle s that is at
-or after max(R + 10, E + 8) and in which the scheduled gate has been open in
-every cycle from s - 8 to s - 1, provided that no earlier frame of its queues
-is pending, ``EGRESS_EN`` is set and the start check passes. While the gate
-stays open this is the cycle
+behind its port's previous scheduled frame (see Write path). A scheduled frame
+starts cut-through at a fixed time after R. Its first beat is presented in
+cycle
 
-    max(R + 10, E + 8, g + 8)
+    max(R + 10, g + 8)
 
 where g is the first cycle of the scheduled gate's current open window (the
 first cycle of a run of cycles whose gate time lies in an open scheduled
-window). When the gate closes before s, the frame waits for the next open
-window and starts in its eighth cycle or later by the same rule. For a frame
-reserved while its gate is open and after the frame before it has ended (E at
-most R + 2), the first beat therefore comes exactly 11 cycles after its first
-ingress beat, whatever the arrival phase.
+window), provided that in the cycle before, the egress is idle, no earlier
+frame of its queues is pending, ``EGRESS_EN`` is set and the start check
+passes. For a frame reserved while its gate is open and its egress idle, the
+first beat therefore comes exactly 11 cycles after its first ingress beat,
+whatever the arrival phase.
 
-The 8 cycles after E hold for a frame that waited behind a busy egress, a
-best-effort frame still on the wire or the scheduled frame before it. They
-cover a header and first word read from nothing, which the egress needs when
-it puts back a best-effort frame that it had read ahead. The start is
-therefore the same whatever the egress had read ahead, and a scheduled frame
-whose header was read while the frame before it was on the wire also starts
-in cycle E + 8.
+The rule also holds for a frame that waited behind a busy egress when its
+header and first word were read while the frame before it was on the wire.
+When the egress had read a best-effort frame ahead and must put it back first,
+the first beat can come up to 16 cycles after the cycle of the rule, or in the
+next open window when the gate closes within them.
 
 The start check protects the egress from overtaking a slow writer. It passes
 when the frame is complete or when at decision age a (cycles since R + 1) the

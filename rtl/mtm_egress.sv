@@ -50,9 +50,6 @@ module mtm_egress
   localparam int unsigned ReopenLatency = 8;
   localparam int unsigned OpenAgeW = $clog2(ReopenLatency);
   localparam logic [OpenAgeW-1:0] OpenDecide = OpenAgeW'(ReopenLatency - 1);
-  localparam int unsigned FreeLatency = 8;
-  localparam int unsigned FreeAgeW = $clog2(FreeLatency);
-  localparam logic [FreeAgeW-1:0] FreeDecide = FreeAgeW'(FreeLatency - 2);
   localparam age_t DecideAge = age_t'(CtStartAge - 1);
 
   // output side state
@@ -61,7 +58,6 @@ module mtm_egress
   logic tx_start_q;
   logic asked_q;
   logic [OpenAgeW-1:0] open_age_q, open_age_d;
-  logic [FreeAgeW-1:0] free_age_q, free_age_d;
 
   // egress fifo
   logic fifo_flush;
@@ -240,11 +236,6 @@ module mtm_egress
   assign open_age_d = !gate_status_i.sched_open ? '0 :
       (open_age_q == OpenDecide) ? open_age_q : open_age_q + 1'b1;
 
-  // A scheduled frame is presented FreeLatency cycles after the last beat of the frame before it
-  // is taken, whatever was read ahead. The time covers a header and first word read after a
-  // best-effort frame read ahead is put back in the cycle the last beat is taken.
-  assign free_age_d = m_tvalid_o ? '0 : (free_age_q == FreeDecide) ? free_age_q : free_age_q + 1'b1;
-
   // A line-rate writer with the late second word has 1 + floor(125 * (age - 2) / 256) data words
   // behind the frontier, and the check allows it PaceLag cycles of write retries.
   always_comb begin
@@ -271,7 +262,7 @@ module mtm_egress
   assign pace_ok = (written_words >= pace_words);
   assign start_window = head_valid && (head.cls == ClassScheduled) && !head.started &&
       !head.skip && out_free && enable_i && gate_status_i.sched_open &&
-      (head.age >= DecideAge) && (open_age == OpenDecide) && (free_age_q == FreeDecide);
+      (head.age >= DecideAge) && (open_age == OpenDecide);
   assign pace_first = start_window && !head.known && !head.passed && !head.refused;
 
   always_comb begin
@@ -353,14 +344,12 @@ module mtm_egress
       tx_start_q <= 1'b0;
       asked_q <= 1'b0;
       open_age_q <= '0;
-      free_age_q <= FreeDecide;
     end else begin
       query_q <= query_d;
       out_beat_q <= out_beat_d;
       tx_start_q <= tx_start_o.valid;
       asked_q <= query_q.valid && !flush;
       open_age_q <= open_age_d;
-      free_age_q <= free_age_d;
     end
   end
 
@@ -383,14 +372,6 @@ module mtm_egress
               out_start && (head.cls == ClassScheduled) |-> head.age >= DecideAge)
   `MTM_ASSERT(a_sched_start_open,
               out_start && (head.cls == ClassScheduled) |-> gate_status_i.sched_open)
-
   `MTM_ASSERT(a_underrun_in_frame, underrun_now |-> head_valid && head.started)
-
-  // port idle in the cycles ahead of a scheduled start
-  `MTM_ASSERT(a_sched_start_free, out_start && (head.cls == ClassScheduled) |-> !m_tvalid_o)
-  for (genvar k = 1; k <= FreeLatency - 2; k++) begin : g_free_check
-    `MTM_ASSERT(a_sched_start_free_past,
-                out_start && (head.cls == ClassScheduled) |-> !$past(m_tvalid_o, k))
-  end
 
 endmodule

@@ -6,7 +6,6 @@ module tb_mtm_egress;
   localparam int AgeLimit = (1 << AgeW) - 1;
   localparam int MaxCycles = 600000;
   localparam int ReopenLatency = 8;
-  localparam int FreeLatency = 8;
   localparam int RandomFrames = 120;
   localparam int PoolWords = PoolSegBanks * BankWords;
 
@@ -954,13 +953,6 @@ module tb_mtm_egress;
     end
   endtask
 
-  // scheduled start behind a busy egress on an open gate, by the later of reserve and last beat
-  function automatic int busy_start(frame_c f);
-    int after_end;
-    after_end = last_handshake + FreeLatency;
-    return (after_end > f.c0 + int'(CtLatency)) ? after_end : f.c0 + int'(CtLatency);
-  endfunction
-
   task automatic check_beat();
     frame_c f;
     int words;
@@ -1012,9 +1004,9 @@ module tb_mtm_egress;
                  f.start_at);
         end
         StartAfterPrevious:
-        if (frame_first_valid != busy_start(f)) begin
-          $fatal(1, "frame %0d: first tvalid in cycle %0d, previous ended %0d, want %0d", f.id,
-                 frame_first_valid, last_handshake, busy_start(f));
+        if (frame_first_valid != last_handshake + 1) begin
+          $fatal(1, "frame %0d: first tvalid in cycle %0d, previous ended %0d", f.id,
+                 frame_first_valid, last_handshake);
         end
         StartNotBefore:
         if (frame_first_valid < f.start_at) begin
@@ -1185,8 +1177,7 @@ module tb_mtm_egress;
     watch_bank = -1;
   endtask
 
-  // a scheduled frame due while a long best-effort frame is on the wire follows its last beat by
-  // FreeLatency cycles
+  // a scheduled frame due while a long best-effort frame is on the wire follows it directly
   task automatic test_busy();
     frame_c be;
     frame_c ahead;
@@ -1212,8 +1203,9 @@ module tb_mtm_egress;
     while (!(in_frame && expected[0] == be && beat_index >= (be.len + 3) / 4 - 10)) wait_cycles(1);
     if (watch_reads != 1) $fatal(1, "frame not read ahead before the scheduled reservation");
     c0 = cycle + 3;
+    // the start after a put-back is not stated as a cycle, only its order
     f  = plan_sched(c0, 200, 1522, 3, 0, 1'b0, 0, 0);
-    expect_frame(f, StartAfterPrevious, 0);
+    expect_frame(f, StartNotBefore, c0 + int'(CtLatency));
     expect_frame(ahead, StartAny, 0);
     drain();
     watch_bank = -1;
