@@ -132,8 +132,10 @@ bits (``SYNTH_MEMORY_MAX_BITS``), which would stop synthesis.
      - 20 um
      - the power ring sits 20 um inside the die
    * - ``MACRO_PLACE_HALO``
-     - 20 um
-     - room for pins and the macro grid's stripes beside a macro
+     - 40 um
+     - room for pins and the macro grid's stripes beside a macro (the first
+       attempt of ``mtm_ingress`` with 20 um stopped in global routing on
+       input nets that crossed between macros and the die edge)
    * - ``HOLD_SLACK_MARGIN``
      - 0.2 ns
      - hold repair aims 0.2 ns above zero
@@ -141,7 +143,7 @@ bits (``SYNTH_MEMORY_MAX_BITS``), which would stop synthesis.
      - 100
      - setup repair works on every violating endpoint
    * - ``NUM_CORES``
-     - 3
+     - 3 (2 on the command line where two units ran side by side)
      - the machine is shared
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``, ``SETUP_SLACK_MARGIN``
      - 30, 0.50 and 0.3 ns in ``try2``

@@ -52,7 +52,7 @@ export POST_FINAL_REPORT_TCL = $(MTM_PNR)/final_checks.tcl
 export HOLD_SLACK_MARGIN ?= 0.2
 export NUM_CORES ?= 3
 export CORE_MARGIN ?= 20
-export MACRO_PLACE_HALO ?= 20 20
+export MACRO_PLACE_HALO ?= 40 40
 export TNS_END_PERCENT ?= 100
 
 # second attempt of a unit that did not close: a sparser core and placement, and setup
