@@ -975,6 +975,8 @@
     int other;
     int spare;
     int holder_segs;
+    int holder_frames;
+    int offset;
     int spare_words[4] = '{17, 17, 382, 382};
     int src;
     int total;
@@ -996,8 +998,21 @@
     other = fill_holders[1];
     if (fill_holders[fill_holders.size()-1] >= spare)
       $fatal(1, "ring_lend: the spare queue or the multicast destinations hold segments");
-    holder_segs = (unclaimed > 2 * fill_holders.size()) ? 3 : 2;
     total = held.size();
+
+    // The first holder has 781 fixed words and its pool frames of 382 words: large 5 frames in
+    // 4 segments, the last at offset 374, small 6 in 5, offset 244. Its next 382-word frame
+    // therefore crosses the segment end. With at most the 17-word frame read, U is at least
+    // 2674 of C 3072 (small 3056 of 3584), above 717/1024, so the continuation of that frame
+    // takes a new segment whenever one is free for the queue.
+    holder_segs = fill_counts[0];
+    holder_frames = 0;
+    while (fill_segments(holder_frames) < holder_segs) holder_frames++;
+    offset = 382 * holder_frames - (holder_segs - 1) * PoolSegmentWords;
+    if (offset + 382 <= PoolSegmentWords ||
+        1024 * (781 - 17 + 382 * holder_frames) <=
+        ThresholdReset * (SegWords + holder_segs * PoolSegmentWords))
+      $fatal(1, "ring_lend: the first holder's next frame does not cross above the threshold");
     stall_egress(port_bit(holder) | port_bit(other) | port_bit(NumPorts - 2) | port_bit(spare));
     egress_enable(dest | port_bit(holder) | port_bit(other) | port_bit(spare));
     wait_cycles(200);
@@ -1016,19 +1031,14 @@
     total++;
     wait_decided_total(total);
     env.model.pool.ring_held = 1;
-    for (int k = 0; k < 2; k++) begin
-      frame = send_words(holder + 1, holder, 382);
-      expect_outcome(frame, PlaceSegment);
-      mine.push_back(frame);
-    end
     frame = send(spare + 1, port_bit(spare), 1'b0, 0, MaxFrameBytes);
     env.model.directive[frame.id] = MustSkip;
     expect_allowed(frame, DropPoolFull);
-    total += 2;
     expect_pool_status(unclaimed);
     expect_counter(1'b0, spare + 1, CntPoolFull, 1);
 
-    // the ring empties and lends the lowest claimed segment
+    // the ring empties and lends the lowest claimed segment, large 48 and small 24, which the
+    // crossing frame takes with 244 (small 114) of its words
     stall_egress(port_bit(holder) | port_bit(other) | port_bit(spare));
     env.model.pool.ring_held = 0;
     wait_ring_empty();
