@@ -181,9 +181,10 @@ Top-level tests
        the pool disabled
    * - ``pool_room``
      - design review case 1: a queue back from a detour with unread words in
-       both segments gets a frame that fits its capacity but not its 138 free
-       fixed words. It is dropped as pool_full while every other segment is
-       held and takes a new segment once two are free.
+       both segments holds 1146 words of 1536 and gets a frame that fits its
+       capacity but not its 8 free fixed words. It is dropped as pool_full
+       while every other segment is held, and detours once the last holder
+       has drained and given its segments back.
    * - ``pool_idle``
      - an idle queue in a pool segment, once with the continuation open at
        the segment end, gives its segment back, shown by taking every segment
@@ -196,7 +197,7 @@ Top-level tests
    * - ``pool_room.ring``, ``pool_idle.ring``, ``pool_c5.ring``
      - the same tests with the ring at its reset size R = N. The queues
        that take segments have their egress disabled, so the ring lends them
-       nothing and detours have 24 segments in the large build and 12 in the
+       nothing and detours have 48 segments in the large build and 24 in the
        small build. ``pool_c6`` runs with the ring off only, because its
        probed queue reads with its egress enabled and an empty ring lends it
        a claimed segment, so the pool is never full there. The other pool
@@ -464,15 +465,22 @@ word free, because every unreleased fixed word lies between its release and
 reservation positions. ``ring_dest_drop`` therefore meets both causes in the
 same frame.
 
-The protocol model's counterexamples are scaled to 1024-word segments as
-follows. C3 uses 768 fixed words, a detour of 1023 words, a frame that
-returns across the end of the fixed segment and a 382-word frame with 261
-fixed words free. C5 cannot occur in one queue, because a 382-word frame never
-crosses two segment ends, so every port ends a frame in one cycle and each of
-the requests in consecutive cycles needs a new segment. C6 sweeps a 17-word
-request with 10 fixed words free and no segment free across the release of a
-382-word frame. C7 sweeps a request across the idle-queue return, with a
-second queue taking a new segment two cycles later.
+The protocol model's counterexamples are scaled to fixed segments of 1024
+words and pool segments of 512 words as follows. C3 uses 768 fixed words, a
+detour of 511 words that leaves the last word of its segment open, and a
+frame that starts on that word and returns across the end of the fixed
+segment. D then finds 261 fixed words free and U = 793 of C = 1536, below the
+threshold, and detours because it does not fit the fixed free words. C5 runs
+across queues. Every port ends a frame in the same cycle, so the requests are
+decided in consecutive cycles and each takes a new segment, the even queues
+by a detour from 781 fixed words and the odd queues by crossing the end of
+their pool segment with 252 words, more than their 243 fixed free words. C5
+can also occur in one queue, because a 382-word detour followed at once by a
+382-word frame from a second port crosses the end of the new segment, so the
+queue takes two segments in consecutive requests. No test runs that form. C6
+sweeps a 17-word request with 10 fixed words free and no segment free across
+the release of a 382-word frame. C7 sweeps a request across the idle-queue
+return, with a second queue taking a new segment two cycles later.
 
 Coverage
 --------
