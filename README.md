@@ -147,13 +147,6 @@ these changes and were not measured again in full.
 
 ## Known issues
 
-- ring_lend fails on both builds (listed in `dv/tests/known_failures.txt`).
-  Its hand calculation expects the first queue that holds pool segments to
-  place two more 382-word frames in its last segment and then cross into a
-  lent segment, which holds only for segments of 1,024 words. With 512-word
-  segments the first of these frames already crosses the segment end, and the
-  reference model and the RTL place it by the Placement rules. The test has
-  not been derived again for one-bank segments.
 - `make coverage` and `make formal` are not in CI in this version. The
   coverage of the whole suite has not been measured (the unit testbenches
   alone reach 98.7% of lines and 98.3% of branch arms on the version before
