@@ -826,7 +826,8 @@ an earlier block answers 0x002C with PSLVERR. The start rule fails as below.
        open from s - 8 to s - 1, so the start no longer waits for the MAC to
        take the last beat. Scheduled frames states the MAC timing on which
        the 11 cycles rely.
-     - The E + 8 rule is withdrawn, and a scheduled frame starts by
+     - The E + 8 rule is withdrawn, together with the register on the
+       scheduled reservation pointer, and a scheduled frame starts by
        max(R + 10, g + 8) with its egress idle in the cycle before, as before
        the rule. In this case the second frame then starts at R + 10, because
        E + 1 = 794 is earlier. The put-back case keeps the 16-cycle allowance

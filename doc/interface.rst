@@ -444,10 +444,9 @@ written, except the unused reserved words of scheduled
 frames. A scheduled frame stays outstanding until its final header is
 written. The egress never reads at or past the frontier.
 
-Each egress takes the frontiers of its two queues, the ring frontier, the
-reservation position of its scheduled queue and the state of that queue's head
-writer into registers, and decides its reads from the values of the cycle
-before. A word written in cycle w can therefore be
+Each egress takes the frontiers of its two queues, the ring frontier and the
+state of its scheduled queue's head writer into registers, and decides its reads
+from the values of the cycle before. A word written in cycle w can therefore be
 read from cycle w + 2 on, and a ring frame is judged complete by the ring
 frontier of the cycle before. The start check of Scheduled frames is the
 exception, as it uses the frontier of the decision cycle.
@@ -709,11 +708,10 @@ While a complete best-effort frame waits at the head of an idle egress, the
 egress asks the guard band about it in every cycle, except in the two cycles
 after a frame start. It presents the frame's first beat in cycle c + 2, where c
 is the first cycle whose query is answered with a fit, so a frame starts in the
-first cycle of a window in which it fits. A scheduled frame reserved in cycle R
-(see Scheduled frames) counts as waiting from cycle R + 2 on, in every cycle in
-which its gate is open. A best-effort frame whose first beat is presented in
-cycle s goes before every scheduled frame that was not yet waiting in cycle
-s - 2. A query presented in a cycle in which a scheduled frame waits is void.
+first cycle of a window in which it fits. A best-effort frame whose first beat
+is presented in cycle s goes before every scheduled frame that was not yet
+waiting with its gate open in cycle s - 2. A query presented in a cycle in
+which a scheduled frame waits with its gate open is void.
 
 Best-effort reads from the pool
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

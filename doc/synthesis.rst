@@ -410,25 +410,25 @@ instance missed its input budget. The worst path ran from
 a waiting scheduled frame, which steers the read position, the release
 position, the descriptor queue and the run logic in the same cycle.
 
-The egress now takes the scheduled reservation pointer into a register, as it
-does the frontiers. The registered pointer shows a new frame in the same cycle
-as the registered frontier, so the frame's header is read in the same cycle
-as before and the scheduled latency is unchanged. A scheduled frame now
-counts as waiting one cycle later, from cycle R + 2, which the interface
-specification states in the section Best-effort frames.
+A register on the scheduled reservation pointer, taken as the frontiers are,
+was tried and withdrawn. It cut the path, but a scheduled frame due behind a
+best-effort frame on the wire then started 6 cycles after the last beat
+instead of 1 in the egress unit test, because the put-back decision came a
+cycle later. The egress of this version has no such register, so its worst
+input path is the one in the Without column below.
 
 The figures below come from the steps of ``make synth`` run for the 16
 egress instances only: the read step, ``syn/synth_units.py --only egress``
 and ``syn/sta_units.py`` with ``syn/sta_unit.tcl``. Each instance was mapped
 on its own. The full ``make synth`` has not been run on this version.
 
-.. list-table:: Worst slack of the egress instances alone, before and after
-   the register (steps of ``make synth``)
+.. list-table:: Worst slack of the egress instances alone, without and with
+   the withdrawn register (steps of ``make synth``)
    :header-rows: 1
 
    * - Budget
-     - Before (ns)
-     - After (ns)
+     - Without (ns)
+     - With (ns)
    * - Input to register
      - -2.713 (``g_egress[7]``, ``sched_rsv_ptr_i[3]`` to
        ``u_reader/be_idle_o_reg``)
@@ -445,10 +445,11 @@ The path from ``m_axis_tready_i`` to the gate's ``tx_start_i`` passes
 through the egress in at most 1.288 ns, 8.2% of the period, within the 20%
 that the budgets leave for a path from an input straight to an output.
 
-The register cuts the path from ``sched_rsv_ptr_i``, which now ends at
-``sched_rsv_ptr_q`` with 9.174 ns of slack. The paths below are left with
-less than 20% of the period (3.125 ns) of slack. Every one of them but the
-last still misses the input budget. They end at the run logic of the reader
+With the register the path from ``sched_rsv_ptr_i`` ended at
+``sched_rsv_ptr_q`` with 9.174 ns of slack, and the paths below were left
+with less than 20% of the period (3.125 ns) of slack. They are paths of this
+version too. Every one of them but the last misses the input budget. They
+end at the run logic of the reader
 (``u_reader/u_runs``), after the returned word, the ring reader, the
 put-back decision or the start check, and none of them has been cut yet.
 

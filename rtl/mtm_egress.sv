@@ -102,12 +102,8 @@ module mtm_egress
   // search for the oldest write off its read paths. A late frontier only holds reads back. The
   // head writer's age is advanced to the cycle it is used in. The start check below uses the
   // frontier of its own cycle.
-  // The scheduled reservation pointer is taken a cycle late too, which keeps the input off the
-  // put-back and release logic. It then shows a new frame together with the late frontier, so
-  // the frame's header is read in the same cycle as before.
   vpos_t be_frontier_q;
   vpos_t sched_frontier_q;
-  vpos_t sched_rsv_ptr_q;
   ring_vpos_t ring_frontier_q;
   head_status_t head_status_aged;
   head_status_t head_status_q;
@@ -121,13 +117,11 @@ module mtm_egress
     if (!rst_ni) begin
       be_frontier_q <= '0;
       sched_frontier_q <= '0;
-      sched_rsv_ptr_q <= '0;
       ring_frontier_q <= '0;
       head_status_q <= '0;
     end else begin
       be_frontier_q <= be_frontier_i;
       sched_frontier_q <= sched_frontier_i;
-      sched_rsv_ptr_q <= sched_rsv_ptr_i;
       ring_frontier_q <= ring_frontier_i;
       head_status_q <= head_status_aged;
     end
@@ -156,7 +150,7 @@ module mtm_egress
       .be_frontier_i   (be_frontier_q),
       .sched_frontier_i(sched_frontier_q),
       .be_rsv_ptr_i    (be_rsv_ptr_i),
-      .sched_rsv_ptr_i (sched_rsv_ptr_q),
+      .sched_rsv_ptr_i (sched_rsv_ptr_i),
       .head_status_i   (head_status_q),
       .be_detour_i     (be_detour_i),
       .link_i          (link_i),

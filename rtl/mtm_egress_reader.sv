@@ -185,7 +185,7 @@ module mtm_egress_reader
   assign sched_avail = vpos_ahead(sched_frontier_i, read_ptr_q[ClassScheduled]);
 
   // A reserved scheduled frame with its gate open would put a new best-effort frame back at
-  // once.
+  // once, also in the cycle before the late frontier shows its header.
   assign sched_waiting = sched_open_i && vpos_ahead(sched_rsv_ptr_i, read_ptr_q[ClassScheduled]);
   assign be_avail = vpos_ahead(be_frontier_i, read_ptr_q[ClassBestEffort]) && be_ptr_ready;
   assign be_frame = (rd_state_q != RdIdle) && (rd_cls_q == ClassBestEffort);

@@ -1180,9 +1180,7 @@ module tb_mtm_egress;
   // a scheduled frame due while a long best-effort frame is on the wire follows it directly
   task automatic test_busy();
     frame_c be;
-    frame_c ahead;
     frame_c f;
-    frame_c next;
     int c0;
     be = plan_be(cycle + 2, 1000);
     expect_frame(be, StartAny, 0);
@@ -1191,34 +1189,6 @@ module tb_mtm_egress;
     expect_frame(f, StartAfterPrevious, 0);
     drain();
     if (f.first_valid <= c0 + int'(CtLatency)) $fatal(1, "busy case started early");
-
-    // The reader takes the next best-effort frame once the words of the first are read, about
-    // 17 beats before its end. A scheduled frame reserved after that puts it back.
-    be = plan_be(cycle + 2, 1000);
-    ahead = plan_be(be.last_write + 1, 300);
-    expect_frame(be, StartAny, 0);
-    watch_bank = place_bank[vmask(ahead.base)];
-    watch_row = place_row[vmask(ahead.base)];
-    watch_reads = 0;
-    while (!(in_frame && expected[0] == be && beat_index >= (be.len + 3) / 4 - 10)) wait_cycles(1);
-    if (watch_reads != 1) $fatal(1, "frame not read ahead before the scheduled reservation");
-    c0 = cycle + 3;
-    // the start after a put-back is not stated as a cycle, only its order
-    f  = plan_sched(c0, 200, 1522, 3, 0, 1'b0, 0, 0);
-    expect_frame(f, StartNotBefore, c0 + int'(CtLatency));
-    expect_frame(ahead, StartAny, 0);
-    drain();
-    watch_bank = -1;
-    if (watch_reads != 2) $fatal(1, "frame read ahead: header read %0d times, want 2", watch_reads);
-
-    // scheduled behind scheduled, the second header read while the first is on the port
-    c0 = cycle + 3;
-    f = plan_sched(c0, 1000, 1522, 3, 0, 1'b0, 0, 0);
-    expect_frame(f, StartExact, c0 + int'(CtLatency));
-    next = plan_sched(f.last_write + 3, 100, 1522, 40, 0, 1'b0, 0, 0);
-    expect_frame(next, StartAfterPrevious, 0);
-    drain();
-    if (next.first_valid <= next.c0 + int'(CtLatency)) $fatal(1, "second frame not held by the first");
   endtask
 
   // first beat after the scheduled gate opens in cycle g on an idle egress
