@@ -111,6 +111,7 @@ module tb_mtm_egress;
     int ref_reads;
     int ring_header_reads;
     int last_read;
+    int start_allowed;
     int first_beat;
     int last_beat;
   endclass
@@ -140,6 +141,7 @@ module tb_mtm_egress;
   bit be_never_fits;
   bit sched_gate_open;
   bit mac_fast;
+  bit mac_hold;
   bit fits_random;
   bit fits_now;
   bit never_fits_now;
@@ -399,6 +401,7 @@ module tb_mtm_egress;
     f.start_mode = StartAny;
     f.first_valid = -1;
     f.last_read = -1;
+    f.start_allowed = -1;
     f.first_beat = -1;
     frames[qi].push_back(f);
     return f;
@@ -466,6 +469,9 @@ module tb_mtm_egress;
   int ring_desc_next;
   int ring_next;
   int ring_pass[$];
+  int ring_hdr_at;
+  int count_ring_exact;
+  int count_ring_slots;
   int reset_cycle;
   int release_prev;
   int count_ring_frames;
@@ -574,6 +580,8 @@ module tb_mtm_egress;
       ring_cur  = ring_list[0];
       ring_next = ring_cur.ring_base;
       ring_pass.delete();
+      ring_hdr_at = -1;
+      ring_cur.start_allowed = -1;
       count_ring_chained++;
     end
     if (ring_cur == null) $fatal(1, "cycle %0d: ring read without a reference", cycle);
@@ -588,6 +596,7 @@ module tb_mtm_egress;
     k = rmask(ring_next - ring_cur.ring_base);
     if (k == 0) begin
       ring_cur.ring_header_reads++;
+      ring_hdr_at = cycle;
     end else begin
       if (k > words) $fatal(1, "cycle %0d: ring frame %0d read past its end", cycle, ring_cur.id);
       ring_pass.push_back(cycle);
@@ -643,6 +652,8 @@ module tb_mtm_egress;
             ring_cur  = ring_list[0];
             ring_next = ring_cur.ring_base;
             ring_pass.delete();
+            ring_hdr_at = -1;
+            ring_cur.start_allowed = -1;
           end
         end
       end
@@ -670,6 +681,77 @@ module tb_mtm_egress;
         $fatal(1, "ring frame %0d started unaligned", f.id);
       end
     end
+    if (!fits_random && too_long_from == 0) begin
+      count_ring_exact++;
+      if (f.start_allowed < 0) begin
+        $fatal(1, "cycle %0d: ring frame %0d, %0d ring banks, first beat before the rotation allows a start (%0d words read)",
+               cycle, f.id, ring_r(), n);
+      end
+      if (cycle != f.start_allowed + 3) begin
+        $fatal(1, "ring frame %0d, %0d ring banks: first beat in cycle %0d, want %0d, three after the first allowed decision in cycle %0d (phase %0d, %0d words read)",
+               f.id, ring_r(), cycle, f.start_allowed + 3, f.start_allowed,
+               (f.start_allowed - reset_cycle) % NumPorts, ring_read_by(f.start_allowed));
+      end
+    end
+  endtask
+
+  // bank of the first offer after cycle c
+  function automatic int next_offer(int c);
+    for (int t = c + 1; t <= c + int'(NumPorts); t++) begin
+      if (offer_of(t) >= 0) return offer_of(t);
+    end
+    return -1;
+  endfunction
+
+  // data words of the current pass read up to cycle c
+  function automatic int ring_read_by(int c);
+    int n;
+    n = 0;
+    foreach (ring_pass[i]) if (ring_pass[i] <= c) n++;
+    return n;
+  endfunction
+
+  // First cycle in which the head ring frame of an idle egress may be decided: the lead words
+  // read, and the next offer names the bank of the next word unless the words read cover a
+  // whole rotation. The gate must fit at the first beat, three cycles after the decision.
+  task automatic model_ring_start();
+    frame_c f;
+    int words;
+    int lead;
+    int n;
+    bit aligned;
+    if (expected.size() == 0 || in_frame || ring_r() == 0) return;
+    f = expected[0];
+    if (!f.ring || !f.outputs || f != ring_cur || f.start_allowed >= 0) return;
+    if (!enable || be_never_fits || fits_random || too_long_from > 0) return;
+    if (cycle + 3 < be_open_from) return;
+    words = (f.len + 3) / 4;
+    lead = (words < int'(RingLeadWords)) ? words : int'(RingLeadWords);
+    n = ring_read_by(cycle);
+    aligned = (n == words) || (next_offer(cycle) == rmask(f.ring_base + 1 + n) % ring_r());
+    if (n >= lead && (aligned || n >= int'(RingBufWords - RingLeadWords))) f.start_allowed = cycle;
+  endtask
+
+  // Once its header is read, a ring frame whose words alone fill the buffer takes every offer of
+  // the bank of its next word while fewer than 16 of its words are read. The frame before must
+  // have left the buffer by the decision cycle, the one before the read.
+  task automatic check_ring_slot();
+    frame_c f;
+    int words;
+    int n;
+    f = ring_cur;
+    if (f == null || expected.size() == 0 || expected[0] != f) return;
+    if (ring_hdr_at < 0 || ring_hdr_at >= cycle) return;
+    if (!in_frame && last_handshake >= cycle - 1) return;
+    words = (f.len + 3) / 4;
+    n = ring_read_by(cycle - 1);
+    if (n >= words || n >= int'(RingBufWords)) return;
+    if (offer_of(cycle) != rmask(f.ring_base + 1 + n) % ring_r()) return;
+    if (ring_read_by(cycle) != n + 1) begin
+      $fatal(1, "cycle %0d: ring frame %0d, %0d ring banks, word %0d not read in its slot (bank %0d offered, %0d words read)",
+             cycle, f.id, ring_r(), n + 1, offer_of(cycle), n);
+    end
+    count_ring_slots++;
   endtask
 
   function automatic int retire_cycle(frame_c f);
@@ -768,7 +850,7 @@ module tb_mtm_egress;
       mac_acc -= 256;
       mac_credit = 1'b1;
     end
-    m_tready = mac_fast || mac_credit;
+    m_tready = !mac_hold && (mac_fast || mac_credit);
     // be_fits of cycle c judges the best-effort gate of the first-beat cycle c + 1
     // the query register still holds the length of the frame asked in the previous cycle
     never_fits_now = be_never_fits ||
@@ -843,6 +925,8 @@ module tb_mtm_egress;
         end
       end
       check_ring();
+      model_ring_start();
+      check_ring_slot();
       check_query();
       check_pool();
       if (race_armed && first_fit_query < 0 && query_prev && gate_status.be_fits &&
@@ -1919,9 +2003,52 @@ module tb_mtm_egress;
     if (gap_max > WireGap) $fatal(1, "ring stream: a written frame waited %0d cycles", gap_max);
   endtask
 
+  // The reader misses offers before a start. Frames are completed around the slot of their header
+  // on an idle egress, then a frame's reads stall behind a held MAC and resume at every phase of
+  // the rotation, so it is decided from fewer words than cover a rotation.
+  task automatic test_ring_missed_offer();
+    frame_c f;
+    frame_c first;
+    int exact;
+    int short_reads;
+    exact = count_ring_exact;
+    for (int i = 0; i < int'(NumPorts); i++) begin
+      f = plan_ring(cycle + 2, 64 + 4 * i, 2 + i, 1'b0);
+      expect_frame(f, StartAny, 0);
+      drain();
+    end
+
+    short_reads = 0;
+    for (int i = 0; i < int'(NumPorts); i++) begin
+      first = plan_ring(cycle + 2, 160, 4, 1'b0);
+      expect_frame(first, StartAny, 0);
+      f = plan_ring(cycle + 3, 256, 5, 1'b0);
+      expect_frame(f, StartAny, 0);
+      while (!(in_frame && expected[0] == first && beat_index >= 31)) wait_cycles(1);
+      mac_hold = 1'b1;
+      wait_cycles(40 + i);
+      if (ring_cur == f && ring_pass.size() >= int'(RingLeadWords) &&
+          ring_pass.size() < int'(RingBufWords - RingLeadWords)) begin
+        short_reads++;
+      end
+      mac_hold = 1'b0;
+      mac_fast = 1'b1;
+      while (expected.size() != 0 && expected[0] == first) wait_cycles(1);
+      mac_fast = 1'b0;
+      drain();
+    end
+    $display("missed offers, %0d ring banks: %0d of %0d held frames stalled between %0d and %0d words",
+             ring_r(), short_reads, NumPorts, RingLeadWords, RingBufWords - RingLeadWords - 1);
+    if (short_reads == 0) $fatal(1, "missed offers: no read stalled between lead and rotation");
+    if (count_ring_exact != exact + 3 * int'(NumPorts)) begin
+      $fatal(1, "missed offers: %0d starts checked", count_ring_exact - exact);
+    end
+  endtask
+
   initial begin
     watch_bank = -1;
     watch2_bank = -1;
+    ring_hdr_at = -1;
     be_open_from = 0;
     last_tx_start = -100;
     next_base[0] = 0;
@@ -1969,6 +2096,7 @@ module tb_mtm_egress;
       test_ring_put_back();
       test_ring_too_long();
       test_ring_gate_wait();
+      test_ring_missed_offer();
       test_ring_pool();
       test_ring_random(120);
       test_ring_stream(150);
@@ -1978,6 +2106,12 @@ module tb_mtm_egress;
     end
     $display("ring: %0d frames, %0d of them followed without a reference read, %0d ring reads",
              count_ring_frames, count_ring_chained, count_ring_reads);
+    $display("ring: %0d starts in the first cycle the rotation allows, %0d reads checked in their slot",
+             count_ring_exact, count_ring_slots);
+    if (count_ring_exact != count_ring_frames - 2 || count_ring_slots == 0) begin
+      $fatal(1, "ring: %0d of %0d starts and %0d slots checked", count_ring_exact,
+             count_ring_frames, count_ring_slots);
+    end
 
     if (count_underrun != model_underrun) begin
       $fatal(1, "underrun counted %0d, port-terms model %0d", count_underrun, model_underrun);
