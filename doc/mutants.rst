@@ -459,11 +459,10 @@ Both unfaulted runs passed. The unfaulted ``unit_egress`` run took 343,734
 cycles and 393 CPU seconds (1,002 s of wall time on the loaded machine), and
 a mutant that survives runs as long. Of the 20 rows, 17 are killed (7 by a
 testbench check, 9 by an RTL assertion, 1 by a cycle watchdog). m35 survives
-and is proved equivalent (see Equivalence proofs), and m53 survives with a
-gap in the unit test (see Survivor). m52 was stopped while its copy was
-being compiled, so it has not been run against its test. Its proof of
-equivalence passes on its own, and it stays in ``dv/mutants/pending.txt``
-until it has been run. No row is waived.
+and is proved equivalent (see Equivalence proofs), and m53 survived with a
+gap in the unit test. m52 was stopped while its copy was being compiled, so
+it was not run against its test in this call. Both were run again after the
+test was extended (see Survivor). No row is waived.
 
 .. list-table::
    :header-rows: 1
@@ -627,34 +626,68 @@ until it has been run. No row is waived.
      - ``known_q <= 1'b0;``
      - ``known_q <= 1'b1;``
      - ``unit_egress``
-     - not run to the end, proved equivalent by sby on its own
+     - survived, proved equivalent by sby (later run, see Survivor)
    * - m53
      - egress
      - ``mtm_egress_ring.sv`` 93
      - ``assign offer_after = ring_offer(ring_size_i, phase_q + PhaseAfter, port_t'(Port));``
      - ``assign offer_after = '0;``
      - ``unit_egress``
-     - survived, not equivalent (see below)
+     - survived, not equivalent, and killed by a testbench check (start
+       cycle of a ring frame) once the test was extended (see below)
 
 Survivor
 ~~~~~~~~
 
-m53 survived and is not equivalent. It drops the offer of the cycle after
-next, which the ring reader compares with the bank of its next word when the
-next cycle has no offer. With the ring at N, every cycle has an offer and
-the line is never used. At N/2 the mutated reader holds a ready frame back
-until a cycle with an offer, so the start moves by a cycle. In the unit test
-the ring stream at 8 ring banks had at most 5 cycles between frames instead
-of 4, within the 10 cycles that the test allows, and the run took the same
-343,734 cycles. By the reader's logic the fault can also start a frame out
-of step with the rotation, when the decision falls in a cycle without an
-offer, the next word lies in bank 0 and the reader has missed an offer
-before the start. The test checks the alignment of every start, but
-it has no stimulus that makes the reader miss an offer of a frame that has
-not started yet at N/2, and it does not check that a ready frame starts in
-the first cycle its rule allows. The test that closes this gap has not been
-written, so m53 stays in ``dv/mutants/pending.txt`` with that reason and
-``make mutants`` without the list fails on it.
+m53 survived the run above and is not equivalent. It drops the offer of the
+cycle after next, which the ring reader compares with the bank of its next
+word when the next cycle has no offer. With the ring at N, every cycle has
+an offer and the line is never used. At N/2 the mutated reader holds a ready
+frame back until a cycle with an offer, so the start moves by a cycle. In
+that run the ring stream at 8 ring banks had at most 5 cycles between frames
+instead of 4, within the 10 cycles that the test allows. By the reader's
+logic the fault can also start a frame out of step with the rotation, when
+the decision falls in a cycle without an offer, the next word lies in bank 0
+and the reader has missed an offer before the start. The test checked the
+alignment of every start, but it had no stimulus that made the reader miss
+an offer before a start at N/2, and it did not check that a ready frame
+starts in the first cycle its rule allows.
+
+The unit test now closes the gap with two checks and one sequence.
+
+* For the ring frame at the head of an idle egress, the testbench finds the
+  first cycle in which the rule of the interface specification (section Ring
+  frames) allows the decision, from the reads it has seen and its own model
+  of the rotation: at least 4 data words read, and the next offer naming the
+  bank of the next word unless 12 words are read. The first beat must come
+  exactly three cycles later, at both ring sizes.
+* Once its header is read, a frame whose words alone fill the buffer must
+  take every offer of the bank of its next word while fewer than 16 of its
+  words are read.
+* The missed-offer sequence runs at both ring sizes. It completes 16 frames
+  around the slot of their header on an idle egress, then stalls the reads
+  of 16 frames behind a held MAC and lets them resume at every phase of the
+  rotation. The sequence fails unless some of the stalled frames hold
+  between 4 and 11 words when the MAC is released, and in the run below all
+  16 did at both sizes.
+
+The run fails unless every ring frame that is sent has its start checked.
+
+The unfaulted test passed with the new checks: 587 ring frames, 585 starts
+in the first allowed cycle, 4,332 reads checked in their slot and 349,575
+cycles in all. m52 and m53 were then run again in one call of the test
+runner on 2 cores::
+
+    python3 dv/run_tests.py --only '^unit_egress$' --jobs 2 --timeout 7200 \
+      --build-dir build/test --mutants build/mutants --mutant-ids m53 m52
+
+The unfaulted run passed again. m53 is killed by the testbench check of the
+start cycle in the first ring test at 8 ring banks. The frame had 10 words
+read in the first cycle that allowed its decision (phase 12), and its first
+beat came in cycle 250,741 instead of 250,740. m52 survived, because its
+reset value of ``known_q`` never reaches an output, and the runner then
+proved it equivalent again (see Equivalence proofs). Both rows have left
+``dv/mutants/pending.txt``, which now holds no row.
 
 Equivalence proofs
 ------------------
@@ -700,9 +733,9 @@ few minutes.
      - two ``mtm_egress_ring``
      - ``known_q`` and ``ready_o`` while a frame is active
      - none
-     - proved at induction depth 4 in 3 CPU seconds; without the
-       condition a difference 1 cycle after reset; the row has not been
-       run against its test yet
+     - proved at induction depth 4 in 3 CPU seconds, and again by the
+       runner after the survivor's run; without the condition a
+       difference 1 cycle after reset
 
 Each configuration also holds a ``loose`` task (``sby -f <id>.sby
 loose``), a bounded check from reset of the same miter built with

@@ -29,7 +29,9 @@ Unit testbenches
      - exact cut-through start for 2- and 3-cycle second words, refusal of a
        slow writer, put-back under a closed gate, start at a window's
        opening, underrun at the port, errored marking and skip, an open
-       header read once while its writer ends
+       header read once while its writer ends, ring frames started in the
+       first cycle the read rotation allows at both ring sizes, also after
+       offers missed behind a held MAC, and every ring read in its slot
    * - ``unit_gate``
      - gate states every cycle against the time input 64 cycles earlier over
        about 535 steps and 11 handovers, guard band answers, commit refusals,

@@ -164,10 +164,6 @@ these changes and were not measured again in full.
   CI only after a passing run. From the measured CPU seconds, the test
   runner with coverage and mutants (about 11,400) and `make formal` (about
   3,600) would take about 2 hours on 2 cores, over the 120-minute limit.
-- 18 mutant rows of the second draw (m35, m37 to m53) have not been run
-  against their tests, so CI leaves them out through
-  `dv/mutants/pending.txt`. m34 and m36 are killed. m31 keeps its waiver,
-  because eqy proves 223 of its 224 partitions but not `line_d`.
 - The bounded proof tasks stay shallow (11 to 16 cycles for words, value,
   order and segment holders), because each step costs about twice the one
   before, and none of them reaches a continuation and a return.
