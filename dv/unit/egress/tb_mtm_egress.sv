@@ -471,6 +471,7 @@ module tb_mtm_egress;
   int ring_pass[$];
   int ring_hdr_at;
   int count_ring_exact;
+  int count_ring_dropped;
   int count_ring_slots;
   int reset_cycle;
   int release_prev;
@@ -624,6 +625,7 @@ module tb_mtm_egress;
     end else begin
       if (!evt.too_long) $fatal(1, "cycle %0d: dropped ring frame cleared alone", cycle);
       want = cycle;
+      count_ring_dropped++;
     end
     if (cycle != want) begin
       $fatal(1, "ring frame %0d: cleared in cycle %0d, want %0d", f.id, cycle, want);
@@ -2108,7 +2110,7 @@ module tb_mtm_egress;
              count_ring_frames, count_ring_chained, count_ring_reads);
     $display("ring: %0d starts in the first cycle the rotation allows, %0d reads checked in their slot",
              count_ring_exact, count_ring_slots);
-    if (count_ring_exact != count_ring_frames - 2 || count_ring_slots == 0) begin
+    if (count_ring_exact != count_ring_frames - count_ring_dropped || count_ring_slots == 0) begin
       $fatal(1, "ring: %0d of %0d starts and %0d slots checked", count_ring_exact,
              count_ring_frames, count_ring_slots);
     end
