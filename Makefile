@@ -70,7 +70,7 @@ regress:
 model:
 	$(MAKE) -C dv/model BUILD_DIR=$(abspath $(BUILD_DIR))/model
 
-# formal: SymbiYosys proofs of the buffer core (rules in dv/formal/formal.mk), outside CI
+# formal: SymbiYosys proofs of the buffer core (rules in dv/formal/formal.mk)
 # synth: Yosys and OpenSTA on the large build (rules in syn/synth.mk), outside CI
 # pnr: the OpenROAD flow on each unit (rules in syn/pnr/pnr.mk), outside CI
 # netlist-test: the synthesized small build in Icarus and Verilator (dv/netlist/netlist.mk), outside CI

@@ -16,9 +16,18 @@ set inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set registers_in [all_registers -data_pins]
 set registers_out [all_registers -clock_pins]
 
-report_checks -path_delay max -from $inputs -to $registers_in -fields {fanout} -digits 3 \
-  > $out_dir/budget_in.txt
+# a unit with only clock and reset inputs (the reset synchronizer) has no input paths
+proc report_from_inputs {inputs to file} {
+  if {[llength $inputs] == 0} {
+    set channel [open $file w]
+    puts $channel "No paths found."
+    close $channel
+  } else {
+    report_checks -path_delay max -from $inputs -to $to -fields {fanout} -digits 3 > $file
+  }
+}
+
+report_from_inputs $inputs $registers_in $out_dir/budget_in.txt
 report_checks -path_delay max -from $registers_out -to [all_outputs] -fields {fanout} -digits 3 \
   > $out_dir/budget_out.txt
-report_checks -path_delay max -from $inputs -to [all_outputs] -fields {fanout} -digits 3 \
-  > $out_dir/budget_through.txt
+report_from_inputs $inputs [all_outputs] $out_dir/budget_through.txt

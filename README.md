@@ -67,7 +67,7 @@ against a stepped time base.
 
 The test command, which CI runs, is
 
-    make lint test elab mutants MUTANTS_PENDING=dv/mutants/pending.txt
+    make lint test elab formal mutants MUTANTS_PENDING=dv/mutants/pending.txt
 
 | target | what it runs |
 | --- | --- |
@@ -75,17 +75,17 @@ The test command, which CI runs, is
 | `make test` | every unit testbench, every top-level test and the header check (`dv/run_tests.py`), with assertions on and random initial state |
 | `make elab` | Yosys reads both product builds and checks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the 50 one-line faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its unit testbench (`doc/mutants.rst`); with `MUTANTS_PENDING=FILE` the rows listed in FILE with their reason are left out |
-| `make formal` | the SymbiYosys proofs of the buffer core, each task's result and CPU seconds in `build/formal/` (`doc/formal.rst`, outside CI in this version) |
+| `make formal` | the SymbiYosys proofs of the buffer core, each task's result and CPU seconds in `build/formal/` (`doc/formal.rst`); `make formal-deep` runs the unsplit covers and the bounded rules to depth 24, outside CI |
 | `make regress SEEDS=n` | the random tests of `dv/tests/regress.txt` on both builds with n seeds each, on `REGRESS_JOBS` cores (outside CI) |
 | `make checker-faults` | planted faults that the bound checker must catch in top-level tests (outside CI) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | Yosys and OpenSTA on the large build at the slow corner, every distinct unit also timed alone against the port budgets of `syn/mtm_top.sdc` (outside CI) |
-| `make coverage` | (outside CI in this version) the tests on counting builds, then lines, branch arms and the cover points of `doc/test_plan.rst` per unit and file (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
+| `make coverage` | (outside CI in this version, see Known issues) the tests on counting builds, then lines, branch arms and the cover points of `doc/test_plan.rst` per unit and file (`dv/coverage/report.py`, exclusions in `dv/coverage/exclusions.txt`) |
 | `make hotspot BIAS=b SEEDS=n` | the hot-spot test of bias b on n seeds, each seed's frame and byte ratio, with the ideal-buffer replay of its offered trace (outside CI) |
 | `make pnr` | the OpenROAD flow on each unit from one config and SDC (`syn/pnr/`, `doc/layout.rst`): units under 40,000 cells at the large build's size, mtm_regs, mtm_pool, mtm_reserve and mtm_bankarray at the small build's (outside CI) |
 | `make netlist-test` | the synthesized small build: X check after reset in Icarus and the smoke test of the top-level testbench in Verilator (outside CI) |
 
-Lint and elab run beside the test runner, and the command fails when any of
+Lint, elab and the proof tasks (four at a time) run beside the test runner, and the command fails when any of
 them fails. With `test` and `mutants` both named, the test runner also runs
 the mutants on its own unit builds, so every unit is built once. The runner
 builds each testbench once and starts the longest chains of build and run
@@ -116,71 +116,98 @@ loss in `doc/hotspot.rst` and the unit layouts in `doc/layout.rst`.
 ## Measured results
 
 All figures are cycle counts or counts of events from the named target on
-the large build unless stated. Targets come from the requirements. This
-version changed the pool allocation (one-bank segments, eight detour
-records), registered the write frontier ahead of the egress reader and added
-tests. Rows marked "earlier version" were measured on the version before
-these changes and were not measured again in full.
+the large build unless stated. Targets come from the requirements. Where a
+figure was not measured again on this version, the row names the commit or
+version it comes from.
 
 | figure | target | measured | make target (test) |
 | --- | --- | --- | --- |
-| scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames (952 with the second beat after 2 cycles, 48 after 3), on the allocation of this version before the registered frontier was merged | `make test` (latency) |
+| scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames (commit 8559286, the egress of this version) | `make test` (latency) |
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles, as above | `make test` (latency) |
 | scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 188 frames (earlier version) | `make test` (latency_gated) |
-| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | no error in 1,682 open-gate and 7,997 held starts, 4,369 starts behind a busy egress, 239 steps (125 forward, 114 back) (earlier version) | `make test` (gate_schedule) |
-| the same on the small build | no error | no error in 1,045 open-gate and 3,489 held starts, 2,532 starts behind a busy egress, 230 steps (101 forward, 129 back) (earlier version) | `make test` (gate_schedule.small) |
-| best-effort frames on the wire in a closed window, from the MAC model's line occupancy, 100% best-effort load | none | none in 18,977 frames, 9,308 of them judged at the covered rate because this time base runs up to 4% fast (earlier version) | `make test` (gate_schedule) |
-| the same with no guard entries, time input at +244 ppm, at the slowest advance, then wandering with steps | none | none in 13,264 frames (4,602 fast, 4,471 slow, 3,751 wandering, 440 drain); none in 5,804 on the small build (earlier version) | `make test` (gate_rate, gate_rate.small) |
-| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 6,942 of 6,942 frames delivered in 209,235 cycles, at most 47 of 64 pool segments held, on the allocation of this version before the registered frontier was merged | `make test` (uniform90) |
-| the same on the small build | no loss | 3,496 of 3,496 frames delivered in 209,184 cycles, at most 24 of 32 pool segments held | `make test` (uniform90.small) |
-| hot-spot load, bias 8, hot output rotating every 5,000 cycles, 200,000 cycles per run, loss with the pool against loss without | at most 0.5 on every seed | 0.479, 0.412, 0.436, 0.439 and 0.434 of frames on seeds 1 to 5 (0.476, 0.422, 0.445, 0.455, 0.451 of bytes), 0.439 (0.449) on the test's own seed 100 | `make hotspot BIAS=8 SEEDS=5`, `make test` (hotspot8) |
-| the same with bias 4 | at most 0.5 on every seed | 0.322, 0.283, 0.296, 0.320 and 0.332 of frames on seeds 1 to 5 (0.334, 0.287, 0.295, 0.329, 0.335 of bytes), 0.264 (0.264) on the test's own seed 99 | `make hotspot BIAS=4 SEEDS=5`, `make test` (hotspot4) |
+| gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | no error in 1,682 open-gate and 7,997 held starts, 4,369 starts behind a busy egress, 239 steps (125 forward, 114 back) (earlier version, with F in the guard band) | `make test` (gate_schedule) |
+| best-effort frames on the wire in a closed window, from the MAC model's line occupancy | none | none in 18,977 frames of gate_schedule and 13,264 of gate_rate (earlier version, with F in the guard band) | `make test` (gate_schedule, gate_rate) |
+| best effort after a long run of back-to-back frames at the slowest covered advance, then a list that closes best effort | resumes within one frame time of each opening | 200 frames of 1,522 bytes at 14.0 ns a cycle, then 30 best-effort frames judged on the wire, none in a closed window, each back at most 12 ns after its opening, on both builds (commit 9e980b9) | `make test` (gate_slow, gate_slow.small) |
+| one gate instance, cells after synthesis | fewer than the 21,046 before | 17,360 cells (guard 3,088, executor 3,806, resolver 5,455), commit 9e980b9 | `make synth-gate` |
+| uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 6,942 of 6,942 frames delivered in 209,235 cycles, at most 47 of 64 pool segments held (commit 3e74faf allocation) | `make test` (uniform90) |
+| the same on the small build | no loss | 3,496 of 3,496 frames delivered in 209,184 cycles, at most 24 of 32 pool segments held (commit 7c5ad35) | `make test` (uniform90.small) |
+| hot-spot load, bias 8, hot output rotating every 5,000 cycles, 200,000 cycles per run, loss with the pool against loss without | at most 0.5 on every seed | 0.479, 0.412, 0.436, 0.439 and 0.434 of frames on seeds 1 to 5 (0.476, 0.422, 0.445, 0.455, 0.451 of bytes), 0.439 (0.449) on the test's own seed 100, on the one-bank allocation before the registered frontier. Seed 1 again with the registered frontier (commit 27c8e4c): 0.469 of frames, 0.474 of bytes | `make hotspot BIAS=8 SEEDS=5`, `make test` (hotspot8) |
+| the same with bias 4 | at most 0.5 on every seed | 0.322, 0.283, 0.296, 0.320 and 0.332 of frames on seeds 1 to 5 (0.334, 0.287, 0.295, 0.329, 0.335 of bytes), 0.264 (0.264) on the test's own seed 99, on the one-bank allocation before the registered frontier | `make hotspot BIAS=4 SEEDS=5`, `make test` (hotspot4) |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) (earlier version) | `make test` (ring_broadcast, ring_broadcast_half) |
-| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 30 rows of the first draw: 29 killed, 1 waived (m31), earlier version. 20 rows of the second draw: m34 and m36 killed, the other 18 not yet run to the end | `make mutants` |
-| buffer core proofs on the formal build, ring off and a one-bank ring | proved | 15 of the 19 tasks pass on the version before the one-bank segments, 1,746 CPU seconds: bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 11, value 12, order 12, ring rules 16, write granted within 17 cycles to depth 24, covers reached. words_bmc_ring1, segs_bmc, segs_bmc_ring1 and reach_ring1 were not run again | `make formal` |
-| line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms, on the version before the one-bank segments; the top-level tests not yet counted | `make coverage` |
-| control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered, on the RTL before the one-bank segments | `make netlist-test` |
-| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the earlier table, each fired by its own property (earlier version); the 15 new rows not run to the end | `make checker-faults` |
-| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | no negative slack, at least 3.125 ns | +0.955 ns with 30% port delays (earlier version); not measured on this version | `make synth` |
+| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit. The second draw ran on commit 38ddc31 (m52 and m53 on 705e635), the first on an earlier version | `make mutants` |
+| buffer core proofs on the formal build, ring off and a one-bank ring | proved | 21 tasks pass, 3,593 CPU seconds: bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 11, value 12, order 12, segment rules 16 (15 with the one-bank ring), ring rules 16, write granted within 17 cycles to depth 24, every cover reached (commit a15b859) | `make formal` |
+| line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms (version before the one-bank segments); the whole suite not yet counted | `make coverage` |
+| control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered (RTL before the one-bank segments) | `make netlist-test` |
+| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84) | `make checker-faults` |
+| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | +1.042 ns, from `u_reserve/dest_q` through the frontier into the egress reader's run logic; 1,043,383 cells, 35.31 mm2 (commit 61fcedf, whose egress also registered the scheduled reservation pointer) | `make synth` |
+| mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,778 cells, 164,056 um2 (die 629 x 629 um), 47.6% utilization, 7,764 of 7,764 nets routed, 0 DRC violations, setup +1.953 ns and hold +0.441 ns slow, setup +6.380 ns and hold +0.182 ns fast (commit 3e74faf) | `make pnr UNIT=mtm_gate_timebase` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error (earlier version) | `make model` |
-| `.ci/run` on a fresh clone with an empty HOME | about half an hour | not measured on this version; the earlier version passed in 22 min 58 s on a shared machine (8,503 CPU seconds for the test runner with its mutants) | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | about half an hour | not measured on this version; the previous submission's test runner with 32 mutants took 1,301 s wall and 9,720 CPU seconds on 8 cores | `.ci/run` |
 
 ## Known issues
 
-- `make coverage` and `make formal` are not in CI in this version. The
-  coverage of the whole suite has not been measured (the unit testbenches
-  alone reach 98.7% of lines and 98.3% of branch arms on the version before
-  the one-bank segments, and 43 of the 68 cover points are reached there,
-  while the other 25 have not been counted in a top-level run), and four proof tasks (words_bmc_ring1, segs_bmc,
-  segs_bmc_ring1, reach_ring1) have not been run on this version, whose
-  reserve finds a detour record through a one-hot select. Both were to join
-  CI only after a passing run. From the measured CPU seconds, the test
-  runner with coverage and mutants (about 11,400) and `make formal` (about
-  3,600) would take about 2 hours on 2 cores, over the 120-minute limit.
+- `make coverage` is not in CI. The coverage of the whole suite has not been
+  measured on this version, so it is not known whether the lines, branch
+  arms and the 68 cover points of the test plan meet their bar (the unit
+  testbenches alone reach 98.7% and 98.3% on the version before the one-bank
+  segments, with 43 of the 68 points).
+- CI does not fit 2 cores. From the measured CPU seconds (the test runner
+  with 32 mutants 9,720, the 18 further mutant rows about 4,600, `make
+  formal` 3,593), `.ci/run` needs about 17,900 CPU seconds, about 2.5
+  hours on 2 cores and over the 120-minute limit. On 8 cores it is
+  expected to take about 40 minutes, over the half hour that CI aims at.
+- The guard band no longer keeps F (design review finding 37 fixed). The top-level gate
+  checker no longer carries a gate-time busy count between frames, and
+  frames queued behind another are judged on the MAC's line records. gate_slow
+  passes on both builds, but gate_rate, gate_schedule and the unit test with
+  2,000,000 back-to-back frames had not finished on this version when it was
+  submitted; their figures above are from the version with F.
+- The start of a scheduled frame behind a busy egress is stated exactly only
+  where the egress had read the frame's header and first word while the frame
+  before it was on the wire. After the put-back of a best-effort frame read
+  ahead the first beat can come up to 16 cycles later, and the gate checker
+  allows that window. Two designs of an exact rule (start at E + 8 after the
+  last beat) were withdrawn: the first with the guard-band change of the
+  previous version, the second after design review finding 45 showed that it
+  breaks the 11-cycle latency with a MAC that takes each beat when its first
+  byte goes on the line. The latency test with such a MAC has not been
+  written.
+- The worst path of the large build keeps +1.042 ns of the 3.125 ns margin
+  before placement (`make synth`), and every egress instance misses its input
+  budget, by 2.713 ns on the path from `sched_rsv_ptr_i` through the put-back
+  decision and by 1.748 ns from `rd_data_i` into the reader's run logic. A
+  register on the scheduled reservation pointer cut the first path but
+  changed the start of a scheduled frame behind a busy egress and was
+  withdrawn (doc/synthesis.rst, Egress port budgets). After the registered
+  frontier of the previous version and this register, the margin is listed
+  as missed with its best figure.
+- `make pnr` has closed one unit, mtm_gate_timebase. The first attempt of
+  mtm_ingress stopped in global routing with 4,316 overflows on input nets
+  between the macros and the die edge, and its second attempt (`try2`,
+  40 um macro halo) and the first of mtm_gate (with the registered
+  `tx_start_i`) had not finished when this version was submitted. mtm_egress,
+  mtm_regs, mtm_pool, mtm_reserve and mtm_bankarray have not been laid out.
+  The netlist tests (`make netlist-test`) have not been run on this version.
+- Two planted faults of the ring checker are not caught by their own
+  property in `make checker-faults`: reads_doubled fires RingReadBeforeClear
+  before ReadsApart, and read_off_rotation fires nothing in
+  ring_broadcast.small. Six of the 15 ring and lending rows corrupt a
+  checker input in the binding rather than a line of the RTL.
+- m31 is proved equivalent only under the guard's own assertion
+  LineBelowLimit, and m52 rests on the reader's assertion
+  a_ring_state_active. Neither assertion is proved.
 - The bounded proof tasks stay shallow (11 to 16 cycles for words, value,
-  order and segment holders), because each step costs about twice the one
-  before, and none of them reaches a continuation and a return.
-- Design review finding 37 is not fixed: the guard band's F count (gate
-  time) grows ahead of the wire when the time input runs slow for a long
-  stretch of back-to-back frames, about 12 ms after 60 s at -200 ppm, which
-  then holds best effort back for as long when a list with a close becomes
-  active. A build with the limit of the finding, which let the guard drop F,
-  made gate_rate report best-effort frames in closed windows at its slowest
-  advance and was withdrawn, together with a change of the start of a
-  scheduled frame behind a busy egress and a narrowing of the gate
-  arithmetic (21,046 to 17,350 cells for one gate instance), whose top-level
-  gate tests had not run.
-- The specification does not state in which cycle a scheduled frame waiting
-  behind a busy egress starts once the egress is free. The gate checker
-  allows 16 cycles, and the next opening when the gate closes within them.
+  order and segment holders), which does not reach a continuation, a return
+  or a segment release by the reader (first reached in steps 22 and 23).
+  `make formal-deep` runs them to depth 24 outside CI and has not been run to
+  the end; at the measured growth of about 2.4 times per step it would take
+  days of CPU time.
+- The hot-spot test sets the reference model's pool decisions to loose, and
+  the test plan does not yet say what that leaves unchecked under
+  contention.
 - With the ring at N, uniform90 uses lent ring segments. A queue that holds
   a lent segment and stops draining keeps the ring refusing multicast frames
   until it has read past the segment, as the specification states.
-- The checker-fault table holds 41 rows. The 15 new ones (the lending case
-  of WriteOwnSegment and ReadOwnSegment and a row for every assertion of the
-  ring checker) have not been run to the end, so none is shown to fire, and
-  six of them corrupt a checker input in the binding rather than a line of
-  the RTL. The last complete run (26 rows) predates this version.
 - The reference model predicts the answer to a `RING_CFG` write of another
   size only where its decision windows settle it, and leaves the rest open
   (68 of 112 answers in regs_ring_meet.small).
@@ -192,21 +219,14 @@ these changes and were not measured again in full.
   ring of minimum frames needs at most 481 of the 512 descriptors at R = N
   (240 of 256 in the small build), so the descriptor-full branch is reached
   only in the pool and reserve unit tests.
-- `make synth` has not been run to the end on this version or with the
-  shared unit constraints (port delays of 40% of the period, minimum and
-  maximum). The last whole-build figure, +0.955 ns before placement with 30%
-  port delays, is from the previous version. One egress instance timed alone
-  against the constraints misses its input budget by 3.489 ns on the path
-  from `sched_rsv_ptr_i` through the put-back and release logic, and the
-  path from `m_axis_tready_i` to the gate is expected to keep less than 20%
-  of the period. The reserve's frontier is now registered ahead of the
-  egress reader, but its slack has not been measured.
-- `make pnr` has a config, a constraint file and a report script for every
-  unit, but no unit has been routed to the end: the layouts of mtm_gate_timebase
-  and mtm_gate stopped in detailed routing on a loaded machine. The netlist
-  tests (`make netlist-test`) have not been run to the end.
-- The hot-spot seeds of the table and uniform90 were run on the allocation
-  of this version before the registered frontier of the egress was merged.
+- A reading of the RTL against the house style found faults that are not yet
+  mended: the gate resolver's read and build steps are bare counters rather
+  than named states, `mtm_gate` reaches `RegCommit` through its default arm,
+  the small build's pool descriptor words (256 x 32) and the time base's
+  delay line sit in flops behind the RAM wrapper, and there are repeated
+  literals and blocks (write requests of the ingress, keep patterns, the
+  gate's successor index, SRAM hookups), abbreviated names in the gate and
+  sub-unit next-state logic written inside `always_ff`.
 - `make regress SEEDS=10` has not completed a run, so no failing seed is known
   or excluded.
 - The Murphi models keep two detour records per queue and pool segments of
