@@ -888,7 +888,9 @@ each row instead, which takes a full build per row.
 
 The table gives the run of ``make checker-faults CHECKER_COMMIT=73fbf1f
 CHECKER_PARALLEL=2``, on the version with the multicast ring and lent ring
-segments, which passed. An earlier run of the same rows on commit 496de4c gave
+segments, which passed. The rows from ``lent_ring_write`` on were run on
+commit 0186b84 with ``CHECKER_FAULTS`` naming them, and two of them are not
+caught by their own assertion. An earlier run of the same rows on commit 496de4c gave
 the same cycles. Cycles count from time zero, reset
 included. The unfaulted tests ``smoke.small``, ``review.small``,
 ``pool_threshold.small``, ``pool_room.small``, ``pool_release.small``,
@@ -898,8 +900,8 @@ assertion silent. The run on 496de4c held one more row, for the lent-segment cas
 ``WriteOwnSegment`` (the ring room ignoring a lent segment, in
 ``ring_lend.small``). ``ring_lend.small`` failed without any fault on that
 version, with the pool holding one segment fewer than the model allows, and
-the row was not caught, so it was withdrawn and the lent-segment case is not
-shown to fire.
+the row was not caught, so it was withdrawn. It is back in the table, and
+fires on commit 0186b84, where ``ring_lend.small`` passes.
 
 .. list-table::
    :header-rows: 1
@@ -1040,63 +1042,63 @@ shown to fire.
    * - ``WriteOwnSegment``
      - ``lent_ring_write``, ``mtm_pool``: the ring room ignores a lent segment, so a ring frame is written into it
      - ``ring_lend.small``
-     - not run to the end
+     - fires at cycle 22556
    * - ``ReadOwnSegment``
      - ``lent_ring_read``, ``mtm_pool``: the same fault, the ring frame read from the lent segment
      - ``ring_lend.small``
-     - not run to the end
+     - fires at cycle 22613
    * - ``GrantOutsideRing``
      - ``claimed_granted_in_use``, ``mtm_pool``: a claimed segment offered as free while the ring holds a frame
      - ``ring_lend.small``
-     - not run to the end
+     - fires at cycle 20655
    * - ``RingBankOnlyRing``
      - ``claimed_written_in_use``, ``mtm_pool``: the same fault, a unicast frame written into a ring bank
      - ``ring_lend.small``
-     - not run to the end
+     - fires at cycle 20657
    * - ``RingWriteInRing``
      - ``ring_write_outside``, ``mtm_reserve``: a ring frame placed as if the ring had N banks
      - ``ring_broadcast_half.small``
-     - not run to the end
+     - fires at cycle 625
    * - ``RingReadBeforeClear``
      - ``ring_clear_unread``, ``mtm_egress_ring``: the descriptor bit cleared from the first beat on
      - ``ring_broadcast.small``
-     - not run to the end
+     - fires at cycle 997
    * - ``ClearOfSetBit``
      - ``ring_clear_twice``, ``mtm_egress_ring``: the same fault, the bit cleared again at the last read
      - ``ring_broadcast.small``
-     - not run to the end
+     - fires at cycle 998
    * - ``ClearInOrder``
      - ``ring_clear_behind``, ``mtm_egress_ring``: the same fault, the second clear behind a newer frame
      - ``ring_broadcast.small``
-     - not run to the end
+     - fires at cycle 1005
    * - ``RefInBound``
      - ``ref_never_written``, ``mtm_reserve``: a reference command never issued
      - ``ring_order.small``
-     - not run to the end
+     - fires at cycle 6274
    * - ``RingRsvExact``
      - ``alloc_words_short``, ``binding``: the allocation one word short
      - ``ring_desc.small``
-     - not run to the end
+     - fires at cycle 835
    * - ``RingReleaseExact``
      - ``alloc_words_long``, ``binding``: the allocation one word long
      - ``ring_desc.small``
-     - not run to the end
+     - fires at cycle 11385
    * - ``DescInOrder``
      - ``desc_skipped``, ``binding``: the next descriptor index one ahead
      - ``ring_order.small``
-     - not run to the end
+     - fires at cycle 145
    * - ``RefWordRight``
      - ``ref_other_desc``, ``binding``: the same input, the reference expected with the next index
      - ``ring_order.small``
-     - not run to the end
+     - fires at cycle 146
    * - ``RingReadOffered``
      - ``read_off_rotation``, ``binding``: port 0 reads seen one bank over
      - ``ring_broadcast.small``
-     - not run to the end
+     - not caught: no assertion fires
    * - ``ReadsApart``
      - ``reads_doubled``, ``binding``: the reads of port 0 seen on port 1 as well
      - ``ring_broadcast.small``
-     - not run to the end
+     - not caught: RingReadBeforeClear fires first and ReadsApart never
 
 
 Every row of the earlier table fires its named assertion. In most rows an assertion of the RTL

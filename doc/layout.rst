@@ -312,24 +312,32 @@ slow or fast corner is negative.
      - DRC
      - Setup slow / fast (ns)
      - Hold slow / fast (ns)
-   * - none yet
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+   * - ``mtm_gate_timebase``
+     - large
+     - 7,778
+     - 0
+     - 164,056 (die 629 x 629 um), 47.6%
+     - 7,764 of 7,764
+     - 0
+     - +1.953 / +6.380
+     - +0.441 / +0.182
 
-No unit has finished yet. The machine was
-shared with other builds (load average 25 to 60 on 8 cores), which slowed
-every step about fourfold: pin access alone took about 40 minutes for the
-7,776 instances of ``mtm_gate_timebase``. Twice the detailed routes of
-``mtm_gate_timebase`` (once in its third iteration, with 891 violations
-left) and ``mtm_gate`` (in pin access) were ended from outside the flow,
-once by a signal and once with the shell that had started them, and both
-were resumed from their global routes.
+``mtm_gate_timebase`` was laid out from commit 3e74faf with the settings of
+that commit (20 um halo, which does not matter for a unit without macros).
+Its detailed route took 5,149 s on a machine shared with other builds (load
+average about 20 on 8 cores).
+
+The first attempt of ``mtm_ingress`` (large, 3 macros, 41% utilization)
+stopped in global routing with GRT-0116 and 4,316 overflows, nearly all on
+input nets such as ``stream_cfg_i`` in tiles of no capacity between the
+macros and the die edge. The second attempt runs ``FLOW_VARIANT=try2`` with
+the 40 um halo of this version, and its global route has no overflow. It
+and the first attempt of ``mtm_gate`` with the registered ``tx_start_i``
+(commit d667c64's RTL of the gate) had not finished when this version was
+written.
+
+The earlier state of ``mtm_gate``, before ``tx_start_i`` was registered, is
+kept below. It is not a figure of ``make pnr``.
 
 .. list-table:: State at the end of global routing, from the flow's
    metrics (``logs/.../5_1_grt.json``), not figures of ``make pnr``
@@ -340,33 +348,20 @@ were resumed from their global routes.
      - Utilization
      - Worst setup slack
      - Worst hold slack
-   * - ``mtm_gate_timebase``, large
-     - 7,776, no macro
-     - 47.6%
-     - +1.779 ns
-     - +0.205 ns
-   * - ``mtm_gate``, large, port 0
+   * - ``mtm_gate``, large, port 0, input ``tx_start_i`` not registered
      - 25,851, 3 macros
      - 37.8%
      - -0.065 ns (slow, 3 endpoints, total -0.160 ns)
      - +0.201 ns
 
-The setup miss of ``mtm_gate`` after global routing is the path from the
-input ``tx_start_i[24]`` to ``u_guard.line_q[7]`` (``mtm_gate_guard``),
-16.58 ns against 16.52 ns required at the slow corner. It starts at the
-input delay of 6.25 ns and carries four ``sg13g2_dlygate4sd3_1`` cells
-(about 2.45 ns) that hold repair put on the shared part of the input's cone,
-because other paths from the same input reach flops within the minimum input
-delay of 0.1 ns plus the clock tree's insertion delay. Without them it would
-have about 2.4 ns of setup slack. The remedies are in the RTL (registering
-``tx_start_i`` in the gate, or a shorter cone into the guard line) or in the
-budgets (a minimum input delay that includes the neighbour's clock
-insertion); the second attempt ``FLOW_VARIANT=try2`` was not run.
+The setup miss was the path from the input ``tx_start_i[24]`` to
+``u_guard.line_q[7]`` (``mtm_gate_guard``), 16.58 ns against 16.52 ns
+required at the slow corner, with four ``sg13g2_dlygate4sd3_1`` cells from
+hold repair on the shared part of the input's cone. The gate now registers
+``tx_start_i`` at its input.
 
-Not run yet: ``mtm_ingress``, ``mtm_egress``, ``mtm_regs``,
-``mtm_pool``, ``mtm_reserve`` and ``mtm_bankarray``. The detailed routes of
-``mtm_gate_timebase`` and ``mtm_gate`` were stopped unfinished; the figures of a
-finished run are read with ``make pnr-report`` (below).
+Not run yet: ``mtm_egress``, ``mtm_regs``, ``mtm_pool``, ``mtm_reserve`` and
+``mtm_bankarray``.
 
 Reading the results
 ~~~~~~~~~~~~~~~~~~~
