@@ -152,11 +152,140 @@ There is no multicycle path, and no other exception.
 Results
 -------
 
-``make synth`` has not yet been run to the end on this version of the design
-or with the constraints above. The figures below are from ``make synth`` on the
-previous version, before the egress registered the frontier, with every port
-delay at 30% of the period (4.688 ns) and no budget or slack check. They are
-kept for reference and are not those of this version.
+``make synth`` ran from scratch on commit 61fcedf with the constraints
+above, in 2,857 s of synthesis and 486 s of OpenSTA on a loaded machine. That
+commit's egress also registered the scheduled reservation pointer, which
+has since been withdrawn (Egress port budgets), so the egress input figure
+below is better than this version's by the difference given there. The
+target fails on four checks.
+
+.. list-table:: Whole build at commit 61fcedf (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Macros
+     - Area (um2)
+   * - ``mtm_bankarray``
+     - 1
+     - 237,141
+     - 128
+     - 12,604,100
+   * - ``mtm_egress``
+     - 16
+     - 186,351
+     - 0
+     - 3,094,965
+   * - ``mtm_gate``
+     - 16
+     - 277,689
+     - 48
+     - 6,604,406
+   * - ``mtm_gate_timebase``
+     - 1
+     - 5,494
+     - 0
+     - 132,810
+   * - ``mtm_ingress``
+     - 16
+     - 59,184
+     - 48
+     - 8,567,792
+   * - ``mtm_pool``
+     - 1
+     - 60,319
+     - 1
+     - 1,077,715
+   * - ``mtm_regs``
+     - 1
+     - 75,031
+     - 0
+     - 1,244,134
+   * - ``mtm_reserve``
+     - 1
+     - 141,946
+     - 0
+     - 1,988,538
+   * - total
+     -
+     - 1,043,158
+     - 225
+     - 35,314,564
+
+.. list-table:: Worst path of each pair of units, ten worst pairs, commit
+   61fcedf (``make synth``)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ns)
+     - Levels
+     - Startpoint, endpoint
+   * - ``mtm_reserve``
+     - ``mtm_egress``
+     - 1.042
+     - 62
+     - ``dest_q[111]``, reader ``data_run_o[4]`` of ``g_egress[8]``
+   * - ``mtm_pool``
+     - ``mtm_reserve``
+     - 1.961
+     - 58
+     - ``owned_q[1]``, ``be_word_q[263]``
+   * - ``mtm_pool``
+     - ``mtm_pool``
+     - 1.963
+     - 60
+     - ``owned_q[1]``, ``link_o[312]``
+   * - port
+     - ``mtm_egress``
+     - 2.017
+     - 34
+     - ``m_axis_tready_i[8]``, reader ``data_run_o[4]``
+   * - ``mtm_egress``
+     - ``mtm_egress``
+     - 2.310
+     - 50
+     - ``desc_rd_q``, reader ``data_run_o[4]``
+   * - ``mtm_gate``
+     - ``mtm_gate``
+     - 3.238
+     - 24
+     - list RAM of ``g_gate[9]``, ``u_check/info_o[9]``
+   * - port
+     - ``mtm_ingress``
+     - 3.257
+     - 13
+     - ``s_axis_tuser_i[17]``, ``sched_rsv_req_o[8]``
+   * - ``mtm_bankarray``
+     - ``mtm_egress``
+     - 3.749
+     - 43
+     - ``rd_data_o[130]``, reader ``data_run_o[4]``
+   * - port
+     - ``mtm_regs``
+     - 3.822
+     - 16
+     - ``paddr_i[10]``, a counter of ``g_port[3]``
+   * - ``mtm_reserve``
+     - ``mtm_pool``
+     - 3.974
+     - 49
+     - ``dest_q[5]``, ``status_o[6]``
+
+The worst slack is +1.042 ns, below the 3.125 ns that the target asks for,
+with no negative slack. The path leaves the reserve's destination register,
+crosses the frontier selection and ends in the egress reader's run logic
+through the start check, which uses the frontier of its own cycle. Timed
+alone against the port budgets, three units miss: ``mtm_egress`` input by
+1.976 ns (``rd_data_i`` into the reader's run logic), ``mtm_reserve`` input
+by 1.462 ns and through by 4.717 ns (both from ``pool_held_i``, the second to
+``pool_link_o``). Every other unit meets its budgets, the closest being the
+``mtm_bankarray`` through path (``rd_cmd_i`` to ``rd_busy_o``) at +0.440 ns.
+
+The figures below are from ``make synth`` on the previous version, before
+the egress registered the frontier, with every port delay at 30% of the
+period (4.688 ns) and no budget or slack check. They are kept for reference.
 Cells are standard cells without the macros, and the area includes the
 macros. The timing is before placement, with an ideal clock and no wire
 load, so it leaves out wires, clock skew and the buffering that placement

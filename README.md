@@ -173,9 +173,12 @@ version it comes from.
   byte goes on the line. The latency test with such a MAC has not been
   written.
 - The worst path of the large build keeps +1.042 ns of the 3.125 ns margin
-  before placement (`make synth`), and every egress instance misses its input
-  budget, by 2.713 ns on the path from `sched_rsv_ptr_i` through the put-back
-  decision and by 1.748 ns from `rd_data_i` into the reader's run logic. A
+  before placement (`make synth`). Timed alone against the port budgets,
+  every egress instance misses its input budget (by 2.713 ns from
+  `sched_rsv_ptr_i` through the put-back decision, by about 1.9 ns from
+  `rd_data_i` into the reader's run logic), and `mtm_reserve` misses its
+  input budget by 1.462 ns and its input-to-output budget by 4.717 ns, both
+  from `pool_held_i` (doc/synthesis.rst, Results). A
   register on the scheduled reservation pointer cut the first path but
   changed the start of a scheduled frame behind a busy egress and was
   withdrawn (doc/synthesis.rst, Egress port budgets). After the registered
