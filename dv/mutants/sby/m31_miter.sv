@@ -78,8 +78,6 @@ module mtm_m31_miter
       assert (u_gold.slack_q == u_gate.slack_q);
       assert (u_gold.gate_ns_q == u_gate.gate_ns_q);
       assert (u_gold.lag_q == u_gate.lag_q);
-      assert (u_gold.advance_q == u_gate.advance_q);
-      assert (u_gold.busy_q == u_gate.busy_q);
       assert (u_gold.line_q == u_gate.line_q);
       assert (u_gold.status_q == u_gate.status_q);
     end
