@@ -156,12 +156,15 @@ version it comes from.
   formal` 3,593), `.ci/run` needs about 17,900 CPU seconds, about 2.5
   hours on 2 cores and over the 120-minute limit. On 8 cores it is
   expected to take about 40 minutes, over the half hour that CI aims at.
-- The guard band no longer keeps F (design review finding 37 fixed). The top-level gate
-  checker no longer carries a gate-time busy count between frames, and
-  frames queued behind another are judged on the MAC's line records. gate_slow
-  passes on both builds, but gate_rate, gate_schedule and the unit test with
-  2,000,000 back-to-back frames had not finished on this version when it was
-  submitted; their figures above are from the version with F.
+- The guard band no longer keeps F (design review finding 37 fixed). The
+  top-level gate checker no longer carries a gate-time busy count between frames, and
+  frames queued behind another are judged on the MAC's line records. On
+  the gate of this version (runs of `make test` on commit a15b859 and of
+  the mutant runner on 4e8dc1f), gate_slow,
+  gate_rate.small, gate_schedule.small and unit_gate (with 2,000,000
+  back-to-back frames at the slowest covered advance) pass; gate_rate and
+  gate_schedule on the large build had not finished when this version was
+  submitted, so their figures above are from the version with F.
 - The start of a scheduled frame behind a busy egress is stated exactly only
   where the egress had read the frame's header and first word while the frame
   before it was on the wire. After the put-back of a best-effort frame read
