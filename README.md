@@ -124,9 +124,9 @@ version it comes from.
 | --- | --- | --- | --- |
 | scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames (commit 8559286, the egress of this version) | `make test` (latency) |
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles, as above | `make test` (latency) |
-| scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 188 frames (earlier version) | `make test` (latency_gated) |
+| scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 189 frames (commit a15b859) | `make test` (latency_gated) |
 | gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | no error in 1,682 open-gate and 7,997 held starts, 4,369 starts behind a busy egress, 239 steps (125 forward, 114 back) (earlier version, with F in the guard band) | `make test` (gate_schedule) |
-| best-effort frames on the wire in a closed window, from the MAC model's line occupancy | none | none in 18,977 frames of gate_schedule and 13,264 of gate_rate (earlier version, with F in the guard band) | `make test` (gate_schedule, gate_rate) |
+| best-effort frames on the wire in a closed window, from the MAC model's line occupancy | none | none in 13,904 frames of gate_rate without F in the guard band (4,623 at the fast limit, 4,882 at the slow limit, 3,889 wandering with steps, 510 drain; commit a15b859); none in 18,977 frames of gate_schedule with F (earlier version) | `make test` (gate_rate, gate_schedule) |
 | best effort after a long run of back-to-back frames at the slowest covered advance, then a list that closes best effort | resumes within one frame time of each opening | 200 frames of 1,522 bytes at 14.0 ns a cycle, then 30 best-effort frames judged on the wire, none in a closed window, each back at most 12 ns after its opening, on both builds (commit 9e980b9) | `make test` (gate_slow, gate_slow.small) |
 | one gate instance, cells after synthesis | fewer than the 21,046 before | 17,360 cells (guard 3,088, executor 3,806, resolver 5,455), commit 9e980b9 | `make synth-gate` |
 | uniform random best-effort load of 90%, 64 to 1,522 bytes, 200,000 cycles, pool enabled, ring at its reset size N | no loss | 6,942 of 6,942 frames delivered in 209,235 cycles, at most 47 of 64 pool segments held (commit 3e74faf allocation) | `make test` (uniform90) |
@@ -160,11 +160,11 @@ version it comes from.
   top-level gate checker no longer carries a gate-time busy count between frames, and
   frames queued behind another are judged on the MAC's line records. On
   the gate of this version (runs of `make test` on commit a15b859 and of
-  the mutant runner on 4e8dc1f), gate_slow,
-  gate_rate.small, gate_schedule.small and unit_gate (with 2,000,000
-  back-to-back frames at the slowest covered advance) pass; gate_rate and
-  gate_schedule on the large build had not finished when this version was
-  submitted, so their figures above are from the version with F.
+  the mutant runner on 4e8dc1f), gate_slow, gate_rate, gate_rate.small,
+  gate_schedule.small and unit_gate (with 2,000,000 back-to-back frames at
+  the slowest covered advance) pass. gate_schedule on the large build had
+  not finished when this version was submitted, so its figures above are
+  from the version with F.
 - The start of a scheduled frame behind a busy egress is stated exactly only
   where the egress had read the frame's header and first word while the frame
   before it was on the wire. After the put-back of a best-effort frame read
