@@ -322,6 +322,16 @@ slow or fast corner is negative.
      - +1.953 / +6.380
      - +0.441 / +0.182
 
+   * - ``mtm_ingress``, ``try2``
+     - large
+     - 7,142
+     - 3
+     - 569,437 (die 1,385 x 1,385 um), 31.6%
+     - 7,904 of 7,904
+     - 0
+     - +1.264 / +6.154
+     - +0.082 / +0.051
+
 ``mtm_gate_timebase`` was laid out from commit 3e74faf with the settings of
 that commit (20 um halo, which does not matter for a unit without macros).
 Its detailed route took 5,149 s on a machine shared with other builds (load
@@ -330,11 +340,10 @@ average about 20 on 8 cores).
 The first attempt of ``mtm_ingress`` (large, 3 macros, 41% utilization)
 stopped in global routing with GRT-0116 and 4,316 overflows, nearly all on
 input nets such as ``stream_cfg_i`` in tiles of no capacity between the
-macros and the die edge. The second attempt runs ``FLOW_VARIANT=try2`` with
-the 40 um halo of this version, and its global route has no overflow. It
-and the first attempt of ``mtm_gate`` with the registered ``tx_start_i``
-(commit d667c64's RTL of the gate) had not finished when this version was
-written.
+macros and the die edge. The second attempt, ``FLOW_VARIANT=try2`` with the
+40 um halo of this version, closed (table above, RTL of commit 3e74faf). The
+first attempt of ``mtm_gate`` with the registered ``tx_start_i`` had not
+finished when this version was written.
 
 The earlier state of ``mtm_gate``, before ``tx_start_i`` was registered, is
 kept below. It is not a figure of ``make pnr``.

@@ -141,6 +141,7 @@ version it comes from.
 | planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84) | `make checker-faults` |
 | setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | +1.042 ns, from `u_reserve/dest_q` through the frontier into the egress reader's run logic; 1,043,383 cells, 35.31 mm2 (commit 61fcedf, whose egress also registered the scheduled reservation pointer) | `make synth` |
 | mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,778 cells, 164,056 um2 (die 629 x 629 um), 47.6% utilization, 7,764 of 7,764 nets routed, 0 DRC violations, setup +1.953 ns and hold +0.441 ns slow, setup +6.380 ns and hold +0.182 ns fast (commit 3e74faf) | `make pnr UNIT=mtm_gate_timebase` |
+| mtm_ingress laid out alone, large build, second attempt (`try2`, 40 um macro halo) | every net routed, no DRC violation, no negative slack | 7,142 cells and 3 macros, 569,437 um2 (die 1,385 x 1,385 um), 31.6% utilization, 7,904 of 7,904 nets routed, 0 DRC violations, setup +1.264 ns and hold +0.082 ns slow, setup +6.154 ns and hold +0.051 ns fast (commit 3e74faf RTL) | `make pnr UNIT=mtm_ingress FLOW_VARIANT=try2` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error (earlier version) | `make model` |
 | `.ci/run` on a fresh clone with an empty HOME | about half an hour | not measured on this version; the previous submission's test runner with 32 mutants took 1,301 s wall and 9,720 CPU seconds on 8 cores | `.ci/run` |
 
@@ -187,11 +188,12 @@ version it comes from.
   withdrawn (doc/synthesis.rst, Egress port budgets). After the registered
   frontier of the previous version and this register, the margin is listed
   as missed with its best figure.
-- `make pnr` has closed one unit, mtm_gate_timebase. The first attempt of
-  mtm_ingress stopped in global routing with 4,316 overflows on input nets
-  between the macros and the die edge, and its second attempt (`try2`,
-  40 um macro halo) and the first of mtm_gate (with the registered
-  `tx_start_i`) had not finished when this version was submitted. mtm_egress,
+- `make pnr` has closed two units, mtm_gate_timebase and mtm_ingress. The
+  first attempt of mtm_ingress stopped in global routing with 4,316
+  overflows on input nets between the macros and the die edge, and its second
+  attempt (`try2`, 40 um macro halo, now the default) closed. The first
+  attempt of mtm_gate with the registered `tx_start_i` had not finished
+  when this version was submitted. mtm_egress,
   mtm_regs, mtm_pool, mtm_reserve and mtm_bankarray have not been laid out.
   The netlist tests (`make netlist-test`) have not been run on this version.
 - Two planted faults of the ring checker are not caught by their own
