@@ -26,18 +26,19 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 # Ports are assumed to be driven and sampled by flops in the neighbouring block on the same
 # clock. The maximum delays keep 40% of the cycle for the neighbour's clock-to-output or setup
 # plus the wire, the minimum delays model its fastest launch and its hold time.
-# rst_ni has the same budgets, though the false path below leaves it untimed.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
 set delayed_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 set_input_delay -max $in_max -clock clk $delayed_inputs
 set_input_delay -min $in_min -clock clk $delayed_inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
-set_driving_cell -lib_cell $in_cell -pin X $data_inputs
+set_driving_cell -lib_cell $in_cell -pin X $delayed_inputs
 set_load $out_load [all_outputs]
 
-# rst_ni is asserted asynchronously and released by mtm_reset_sync, so it has no
-# timing relation to clk at this port. At a unit's port rst_ni is the output of
-# mtm_reset_sync, asserted asynchronously as well; its release to the unit's flops is not
-# timed by these constraints (in make synth syn/sta.tcl cuts the same net before placement).
-set_false_path -from [get_ports rst_ni]
+# reset
+# At mtm_top, rst_ni enters mtm_reset_sync asynchronously, so that entry alone is cut. The
+# synchronizer's output, and a unit's rst_ni port that stands for it, are released on a clock
+# edge and keep every check: recovery and removal at the reset pins, and the paths to outputs.
+set reset_sync_input [get_pins -quiet u_reset_sync/rst_ni]
+if {[llength $reset_sync_input] > 0} {
+  set_false_path -from [get_ports rst_ni] -through $reset_sync_input
+}
