@@ -24,12 +24,13 @@ The tests ``hotspot4`` and ``hotspot8`` follow the simulation conditions of
 the paper (section 4.2, Table 1). Every input sends best-effort unicast
 frames back to back at 100% load, with lengths drawn uniformly from 64 to
 1,522 bytes. An input sends to the hot output with weight 4 or 8 and to
-every other output except its own with weight 1. The hot output moves to
-the next port every 5,000 cycles. Traffic runs for 200,000 cycles (the
-default of ``+cycles``), then the queues drain. The same frames are sent
-twice, first with ``POOL_CFG.ENABLE`` clear and then, after a reset, with it
-set. The threshold stays at its reset value of 717 (70%) and the ring at its
-reset size.
+every other output except its own with weight 1. While the hot output is the
+input's own port, the input sends to each of the other 15 outputs with
+weight 1. The hot output moves to the next port every 5,000 cycles. Traffic
+runs for 200,000 cycles (the default of ``+cycles``), then the queues drain.
+The same frames are sent twice, first with ``POOL_CFG.ENABLE`` clear and
+then, after a reset, with it set. The threshold stays at its reset value of
+717 (70%) and the ring at its reset size.
 
 Loss is the share of offered frames, and of offered bytes, that never leave
 the block. The test fails when the frame loss with the pool exceeds half the

@@ -428,7 +428,10 @@ counted (sched_full).
 
 The staging RAM holds 1024 words and at most 64 frames. A best-effort frame
 that finds either limit reached while it arrives is dropped whole at its last
-beat (staging_full). Room is freed when a frame has been copied out.
+beat (staging_full). Room is freed when a frame has been copied out. The
+ingress stores no word of a frame after its 381st, so an oversize best-effort
+frame counts as staging_full only when the RAM fills within its first 381
+words or 64 frames are stored at its last beat, and as oversize otherwise.
 
 Per bank, a read always wins. Among writes to one bank (writes of the same
 queue, or ring writes) the oldest reservation wins, which for a queue is the
@@ -706,12 +709,13 @@ start, so the egress drops it from the head of its queue and counts it
 
 While a complete best-effort frame waits at the head of an idle egress, the
 egress asks the guard band about it in every cycle, except in the two cycles
-after a frame start. It presents the frame's first beat in cycle c + 2, where c
-is the first cycle whose query is answered with a fit, so a frame starts in the
-first cycle of a window in which it fits. A best-effort frame whose first beat
-is presented in cycle s goes before every scheduled frame that was not yet
-waiting with its gate open in cycle s - 2. A query presented in a cycle in
-which a scheduled frame waits with its gate open is void.
+after a frame start of either class (see Guard band). It presents the frame's
+first beat in cycle c + 2, where c is the first cycle whose query is answered
+with a fit, so a frame starts in the first cycle of a window in which it fits.
+A best-effort frame whose first beat is presented in cycle s goes before every
+scheduled frame that was not yet waiting with its gate open in cycle s - 2. A
+query presented in a cycle in which a scheduled frame waits with its gate open
+is void.
 
 Best-effort reads from the pool
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -929,6 +933,10 @@ A list is accepted only if it meets all of these rules:
 * B is at least 25,000 ns after the time base figure M of the commit (see
   Shadow lists and handover).
 
+Offsets out of order can give a window of zero or negative length. Such a
+window sets BAD_ORDER and not SHORT_ENTRY, which is set only by a window of 1
+to 999 ns.
+
 The minimum window leaves the executor time to fetch the next entry from the
 list RAM. Entries that software has not written since reset hold undefined
 values, so every entry below the length must be written before the commit.
@@ -998,9 +1006,11 @@ judgement below, so F never decides a query and the guard band does not keep
 it. The judgement then stands on R alone, which counts the wire at line rate
 whatever the time input does.
 
-The egress starts a cut-through frame with L set to its reserved length in
-bytes, 4 x (rsv_words - 1), because its final length is not known yet. When
-the last beat of a frame is taken and the frame is shorter than the L it
+Let s be the cycle in which the first beat of a scheduled frame is presented.
+When the frame's final header is written in cycle s - 4 or earlier, the frame
+starts with L set to its final length and has no trim. Otherwise it starts
+cut-through with L set to its reserved length in bytes, 4 x (rsv_words - 1).
+When the last beat of a frame is taken and the frame is shorter than the L it
 started with, the egress sets ``tx_start_i.trim`` for that cycle with
 ``tx_start_i.trim_bytes`` = D, the bytes it did not send. In that cycle y, R(y)
 is first lowered to max(0, R(y) - 8 x D ns), and F to max(Tg(y - 1), F - 8 x D
@@ -1009,7 +1019,9 @@ otherwise), and the rules above then apply. A trim never comes in the cycle of a
 start, so both counts follow the frames actually on the wire and stay bounded
 while the MAC sends at line rate.
 
-The gate registers ``tx_start_i`` at its input, and the guard band adds a start
+A frame counts as started in the cycle in which the MAC takes its first
+beat, which is the cycle in which the egress presents ``tx_start_i``. The gate
+registers ``tx_start_i`` at its input, and the guard band adds a start
 or a trim to its count of R in the cycle after it is presented. The judgement
 below takes R with that cycle's start already added, so ``be_fits`` is the same
 as with the count updated in the cycle of the start. The register affects no
@@ -1026,6 +1038,9 @@ c + 1 is 1 if and only if all of these hold:
 * no step reaches the gate in cycles c - 1 to c + 2,
 * max(t, F, Tg(c - 2) + 17 + floor(R(c - 1) x 4097 / 4096)) + G(L) <= X, in
   ns, where X is the next close after t (below) and G(L) the guarded wire time.
+
+The judgement takes ENABLE at the value that ``status_o`` reflects in cycle
+c + 1 (see Gate outputs), and so does ``be_never_fits``.
 
 The guarded wire time is G(L) = W(L) + 32 ns = 8 x (L + 24) ns. The longest
 frame has G(1522) = 12,368 ns. Frames on the wire gives the reasons for each
@@ -1076,7 +1091,9 @@ time (W(L) / 15.625 ns cycles), from the start of cycle y or from the end of the
 frame before it, whichever is later. Its end in gate time follows the time input
 actually applied over those cycles, fraction included. A time input that runs
 fast against the block clock therefore makes a frame end later in gate time
-than W(L) says, and every frame chained behind it as well.
+than W(L) says, and every frame chained behind it as well. The MAC takes the
+first beat of a frame only while at most 24,672 ns of wire time (two frames of
+1522 bytes) is queued ahead of it.
 
 The guard band covers every rate of the time input up to 244 ppm (2\ :sup:`-12`)
 fast. In 1/256 ns, the advance must be at most 4001 in every cycle and add up to
@@ -1092,8 +1109,8 @@ after the frame before it has left the wire.
 
 The terms of the judgement give that bound:
 
-* R counts the frames still on the wire exactly, however long the chain, and
-  the factor 4097/4096 converts it to gate time at the fastest rate,
+* R counts the frames still on the wire exactly, and the factor 4097/4096
+  converts it to gate time at the fastest rate,
 * the 17 ns carry R from the start of cycle c - 1 back to the gate time of cycle
   c - 2, one advance of at most 15.63 ns and the fraction of the time input,
 * the 32 ns of G(L) cover the share of 2\ :sup:`-12` of W(L) (at most 4.1 ns
@@ -1101,6 +1118,10 @@ The terms of the judgement give that bound:
   the MAC may take the first beat after the wire has become free (15.63 ns),
   rounding and 11 ns to spare,
 * F, held to the line-rate count, adds nothing to the bound.
+
+The bound holds only while the wire time queued at a query stays well below
+65,535 ns, the distance at which a close counts as no close (see Guard band).
+The MAC limit above keeps R below 40,000 ns.
 
 A slow time input only makes the judgement err on the safe side, and by a
 bounded amount. At a steady advance of a (in 1/256 ns) the wire left at the
@@ -1136,7 +1157,8 @@ presented for a list of length n. A list refused for its length or cycle time
 is answered after 3 cycles. The response never waits for steps.
 
 Let r be the cycle of the response and M the largest time input of cycles
-r - 66 to r - 2. The commit is refused with BASE_PAST unless
+r - 66 to r - 2, taken in whole nanoseconds with the fraction dropped. The
+commit is refused with BASE_PAST unless
 B >= M + 25,000 ns. The figure covers two guarded wire times of the longest
 frame (2 x 12,368 ns = 24,736 ns), so it holds within the rate range of Frames
 on the wire as well. A query answered up to cycle r + 1 does not count the
@@ -1146,8 +1168,9 @@ the wire before the handover. M also bounds every time input that a step still
 on its way to the gate can carry. Such a step is resolved without the waiting
 list and lands before H, where the executor meets the handover as usual.
 
-A refused list leaves the state as it was and sets STATUS.REFUSED with its
-causes. An accepted list is pending from cycle r, with handover time H = B. The
+A refused commit returns no PSLVERR. It writes ENABLE like any other CONTROL
+write, leaves the lists as they were and sets STATUS.REFUSED with its causes.
+An accepted list is pending from cycle r, with handover time H = B. The
 handover happens in the first cycle h >= r whose gate time is at or after H.
 From cycle h the new list is active, entry 0 starting at H, and the former
 active list is the shadow. Only a step at the time input in cycle r - 1 or
@@ -1261,8 +1284,9 @@ requests ``cfg_req_i.valid`` must be low for at least one cycle. With
 Bits outside the listed fields are ignored on write and read as 0. Any other
 offset, and a write to a read-only register, returns PSLVERR. A read returns
 the state of the cycle before its response, and STATUS shows the lists as they
-stand at the gate time of that cycle. ACTIVE_LIST names which of
-the two list buffers is active. The REFUSED flag and its causes describe the
+stand at the gate time of that cycle. ACTIVE_LIST names which of the two list
+buffers is active. It is 0 after reset and toggles at every handover, so it
+reads 1 after the first handover. The REFUSED flag and its causes describe the
 most recent commit and are cleared by the next accepted one. A cancel leaves
 them as they are. BAD_LENGTH and BAD_CYCLE are checked first, and when either
 is set the entry rules are not checked. BASE_PAST is checked for every commit.
@@ -1371,7 +1395,8 @@ The counters are per ingress port unless marked egress.
      - mc_drop (egress, at the destination)
    * - scheduled frame longer than its reservation (4 x (reserved words - 1)
        bytes), or whose cut-through FIFO fills
-     - truncated to the words that fit, last beat errored
+     - truncated to the words that fit, last beat errored, counted in no
+       other ingress counter whatever other error it has
      - truncated
    * - scheduled frame that is a runt, has bad tkeep or an FCS error
      - forwarded, last beat errored (first of these in that order)
@@ -1388,6 +1413,9 @@ The counters are per ingress port unless marked egress.
    * - egress underrun despite the start rule
      - last beat errored
      - underrun (egress)
+   * - gate list commit refused by the rules of Gate lists
+     - no PSLVERR, ENABLE written, STATUS.REFUSED set with its causes
+     - (none)
    * - APB access to an unmapped address, a write to a read-only register, a
        refused value, or a ring size that cannot be taken
      - PSLVERR, no state change
@@ -1669,8 +1697,10 @@ use.
 
 A value of cycle t is included in a watermark read whose setup phase is in
 cycle t + 2 or later, and in no earlier read, so a peak that lasts one cycle
-is caught. A ``POOL_STATUS`` read returns the value of the cycle before its
-setup phase.
+is caught. What a decision of cycle y changes (queue and ring positions,
+references, descriptors in use and segments held) is part of the values of
+cycle y + 1, in the watermarks, ``POOL_STATUS`` and ``RING_STATUS`` alike. A
+``POOL_STATUS`` read returns the value of the cycle before its setup phase.
 
 Any write to a watermark restarts it. A write whose access phase completes in
 cycle W sets the watermark to the value of cycle W - 1 and discards the older
