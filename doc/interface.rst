@@ -424,7 +424,10 @@ at a time. A scheduled frame whose first beat arrives while the port's previous
 scheduled frame is still being written waits in the FIFO and is reserved in the
 cycle after the previous frame's final header is written. One frame can wait
 this way, and a scheduled frame that arrives while one waits is dropped and
-counted (sched_full).
+counted (sched_full). A scheduled frame received at line rate whose first beat
+comes 10 or more cycles after the last beat of its port's previous scheduled
+frame, itself received at line rate, does not wait. It is reserved in c0 + 1
+while no other port writes a scheduled frame to the same queue.
 
 The staging RAM holds 1024 words and at most 64 frames. A best-effort frame
 that finds either limit reached while it arrives is dropped whole at its last
