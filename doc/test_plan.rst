@@ -496,7 +496,8 @@ unit, the lines and arms not reached, and the count of every cover point below.
 The requirement is 90% of the lines and 90% of the branch arms, and every cover
 point reached. The report fails below either figure, on a cover point that is
 not reached or not found, on a file of the large build (other than a package)
-without any counted point, and on an exclusion that matches nothing.
+without any counted point, and on an exclusion that is refused or matches
+nothing.
 
 A point is counted over every instance and every build, so a line of
 ``mtm_pool`` reached in ``unit_pool`` or in any top-level test counts once. A
@@ -602,10 +603,23 @@ Exclusions
 ^^^^^^^^^^
 
 ``dv/coverage/exclusions.txt`` lists the lines and branches left out of the
-figures, one rule a line with its reason. Only code that no input of the block
-can reach is excluded: assertion actions, the saturation of the 32-bit
-counters, defaults of complete case statements and similar. A rule that
-matches no point fails the report, so a rule goes when its code goes.
+figures, one rule a line. Only code that no input of the block can reach is
+excluded, which in this version means the defaults of case statements whose
+arms cover every value that the case expression can take. A rule gives the
+file, a line or range of lines, whether lines, branch arms or both are left
+out, one quoted anchor for each line of the rule, and the reason.
+
+.. code-block:: text
+
+   rtl/FILE.sv:FIRST[-LAST] line|branch|both "ANCHOR" ... reason
+
+An anchor is text that must be found on its line of the RTL (for example
+``"default: begin"``), and it cannot contain a double quote. The report refuses
+a rule without an anchor or without a reason, a rule with a different number of
+anchors than lines, and a rule whose anchor is not found on its line. It lists
+every refused rule and fails before it counts anything. A rule must therefore
+be moved with its code when the lines above it change. A rule goes when its
+code goes, because a rule that matches no point also fails the report.
 
 Cover points
 ^^^^^^^^^^^^

@@ -10,6 +10,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
 EXCLUSION = re.compile(r"^(rtl/\S+\.svh?):(\d+)(?:-(\d+))? (line|branch|both) (\S.*)$")
+ANCHOR = re.compile(r'^"([^"]+)"(?: |$)')
 # cover points are the first column of the list tables in the test plan's Cover points section
 PLAN_ROW = re.compile(r"^   \* - ")
 PLAN_NAME = re.compile(r"``([A-Za-z][A-Za-z0-9_.]*)``")
@@ -86,16 +87,56 @@ def read_counts(files):
 
 
 def read_exclusions(path):
+    """A rule carries one quoted anchor for each line it names, and the anchor must stand on
+    that line of the RTL as it is now. Every rule that breaks this is listed and the report
+    fails, so a rule left behind by an edit of the RTL cannot exclude other code."""
     rules = []
+    errors = []
+    sources = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         match = EXCLUSION.match(line)
         if not match:
             raise ValueError(f"{path}:{number}: not 'rtl/FILE:LINE[-LINE] line|branch|both "
-                             f"reason'")
-        name, first, last, kind, _ = match.groups()
-        rules.append((name, int(first), int(last or first), kind, number))
+                             f"\"ANCHOR\"... reason'")
+        name, first, last, kind, rest = match.groups()
+        first, last = int(first), int(last or first)
+        rule = f"{path.name}:{number} ({name}:{first}{'' if last == first else f'-{last}'})"
+        anchors = []
+        while (anchor := ANCHOR.match(rest)):
+            anchors.append(anchor.group(1))
+            rest = rest[anchor.end():]
+        if not anchors:
+            errors.append(f"{rule}: no anchor")
+            continue
+        if not rest.strip():
+            errors.append(f"{rule}: no reason")
+            continue
+        if first < 1 or last < first:
+            errors.append(f"{rule}: no such range")
+            continue
+        if len(anchors) != last - first + 1:
+            errors.append(f"{rule}: {len(anchors)} anchor{'' if len(anchors) == 1 else 's'} "
+                          f"for {last - first + 1} lines")
+            continue
+        if name not in sources:
+            source = ROOT / name
+            sources[name] = source.read_text().splitlines() if source.is_file() else None
+        text = sources[name]
+        if text is None:
+            errors.append(f"{rule}: no file {name}")
+            continue
+        for offset, anchor in enumerate(anchors):
+            target = first + offset
+            if target > len(text):
+                errors.append(f"{rule}: {name} has {len(text)} lines, not {target}")
+            elif anchor not in text[target - 1]:
+                errors.append(f"{rule}: line {target} does not contain \"{anchor}\": "
+                              f"{text[target - 1].strip()}")
+        rules.append((name, first, last, kind, number))
+    if errors:
+        raise ValueError("exclusions refused:\n  " + "\n  ".join(errors))
     return rules
 
 
@@ -175,12 +216,12 @@ def main():
     parser.add_argument("--out", type=Path, help="also write the report here")
     opts = parser.parse_args()
 
+    rules = read_exclusions(opts.exclusions)
     files = sorted(opts.build.glob("*.dat"))
     if not files:
         print(f"no coverage data in {opts.build}")
         return 1
     code, user, sources = read_counts(files)
-    rules = read_exclusions(opts.exclusions)
     points = plan_points(opts.plan)
 
     # points per file, with exclusions applied
