@@ -18,13 +18,16 @@ Targets
    * - Target
      - What it runs
    * - ``make pnr UNIT=mtm_gate``
-     - the flow on one unit, then ``syn/pnr/report.py`` on it
+     - the flow on one unit, then ``syn/pnr/report.py`` on the variant run;
+       fails if the flow fails, a report is missing or the unit is not
+       closed (Results)
    * - ``make pnr``
      - the flow on every unit in turn (a failed unit does not stop the
-       next), then the report of all units; fails if any flow or report
-       fails
+       next), then the report of all units; fails if any flow fails, a
+       report is missing or a unit is not closed
    * - ``make pnr-report [UNIT=...]``
-     - the report of finished runs only
+     - the report of finished runs only, every variant found or
+       ``FLOW_VARIANT`` alone; fails as ``make pnr`` does
    * - ``make netlist-test``
      - ``netlist-xcheck`` and ``netlist-smoke`` on the netlist of
        ``netlist-synth`` (below)
@@ -70,13 +73,14 @@ Flow and configuration
      - the power grid, with the grid over the SRAM macros
    * - ``syn/pnr/final_checks.tcl``
      - run by the flow after its final report: worst setup and hold path
-       at each corner, routed nets, cells, macros and area, in
-       ``reports/.../mtm_final.rpt``
+       at each corner with recovery and removal counted, worst recovery,
+       removal and ``rst_ni``-to-output path at each corner, routed nets,
+       cells, macros and area, in ``reports/.../mtm_final.rpt``
    * - ``syn/pnr/report.py``
      - reads ``mtm_final.rpt`` and the detailed router's metrics
        (``logs/.../5_2_route.json``) of each unit and variant and prints
-       one row each; a missing report or an unparsed line fails it and
-       names the file
+       one row each with the reset figures below it; a missing report, a
+       missing or unparsed line or a run that is not closed fails it
    * - ``syn/pnr/pnr.mk``
      - the make targets
 
@@ -210,6 +214,17 @@ every output to hold for 0.2 ns after the clock edge. The clock at the
 ports is ideal, so the clock tree's insertion delay inside a unit counts
 against the input hold checks, which hold repair covers.
 
+A unit's ``rst_ni`` stands for the output of ``mtm_reset_sync``, which
+releases the reset on a clock edge. It has the input delays and driver of
+the other inputs, and its release is timed like a data input: recovery and
+removal at every reset pin of the unit, through the reset tree that the
+flow buffers, and the paths from ``rst_ni`` to outputs (``mtm_ingress``
+drives ``s_axis_tready_o`` from it). The maximum input delay leaves 40% of
+the cycle to the synchronizer and the reset wiring outside the unit.
+OpenSTA's recovery and removal checks are on
+(``sta_recovery_removal_checks_enabled``); the sequential cells of the IHP
+SG13G2 library that have a reset pin carry recovery and removal arcs.
+
 The unit budgets are not a split of the period between neighbours: two
 units at 40% each leave 60% of the cycle on each side of a unit-to-unit
 path. A unit that meets them does not by itself meet the paths between
@@ -223,12 +238,14 @@ minimum delays.
 
    * - Exception
      - Reason
-   * - ``set_false_path -from [get_ports rst_ni]``
-     - ``rst_ni`` is asserted asynchronously and released by
-       ``mtm_reset_sync``, so it has no timing relation to ``clk_i`` at the
-       top. At a unit's port ``rst_ni`` is the output of ``mtm_reset_sync``;
-       its release to the unit's flops is not timed by these constraints.
-       ``rst_ni`` has the input delays of the other inputs all the same.
+   * - ``set_false_path -from [get_ports rst_ni] -through
+       [get_pins u_reset_sync/rst_ni]``
+     - Applies in ``mtm_top`` only, where the pin exists. The reset at the
+       top's ``rst_ni`` is asserted asynchronously and has no timing
+       relation to ``clk_i``; it reaches only the two flops of
+       ``mtm_reset_sync``, whose second stage resolves a release near the
+       clock edge. The synchronizer's output is timed. No unit laid out
+       contains the synchronizer, so the exception does not apply there.
 
 Sizes
 -----
@@ -297,8 +314,10 @@ Results
 ``make pnr-report`` prints one row for each unit and flow variant that has
 finished; the figures of the table below come from it and name
 ``make pnr``. A unit closes when every signal net is routed, the detailed
-router reports no DRC violation and no worst setup or hold slack at the
-slow or fast corner is negative.
+router reports no DRC violation, no worst setup or hold slack at the slow
+or fast corner is negative (recovery and removal counted) and recovery and
+removal are timed at both corners. ``make pnr`` and ``make pnr-report``
+fail for a unit that does not close.
 
 .. list-table:: Routed units (``make pnr``)
    :header-rows: 1

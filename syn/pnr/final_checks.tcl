@@ -15,12 +15,24 @@ proc path_line {out key path} {
   puts $out [format "%s %.3f %s %s" $key $slack $start $end]
 }
 
-# worst setup and hold path at each corner
+# Recovery and removal are counted with setup and hold, so the setup and hold lines cover the
+# release of rst_ni as well. They also have lines of their own, and so has the reset's path to
+# an output (mtm_ingress drives s_axis_tready_o from it).
+set sta_recovery_removal_checks_enabled 1
 foreach name $::env(CORNERS) {
   path_line $out "setup $name" \
     [lindex [find_timing_paths -path_delay max -corner $name -sort_by_slack] 0]
   path_line $out "hold $name" \
     [lindex [find_timing_paths -path_delay min -corner $name -sort_by_slack] 0]
+  path_line $out "recovery $name" [lindex [find_timing_paths -path_delay max -corner $name \
+    -path_group asynchronous -sort_by_slack] 0]
+  path_line $out "removal $name" [lindex [find_timing_paths -path_delay min -corner $name \
+    -path_group asynchronous -sort_by_slack] 0]
+  foreach delay {max min} {
+    path_line $out "reset_output $delay $name" [lindex [find_timing_paths \
+      -from [get_ports rst_ni] -to [all_outputs] -path_delay $delay -corner $name \
+      -sort_by_slack] 0]
+  }
 }
 
 # signal nets with two or more pins, and how many of them have routing

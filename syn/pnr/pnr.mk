@@ -5,12 +5,16 @@
 #   make pnr-final UNIT=...           the flow's final report step again on a routed unit, with
 #                                     syn/pnr/final_checks.tcl, then its figures
 # Layouts, logs and reports go to PNR_RUNS/<unit>, a folder outside the repository.
+# make pnr reports the variant it ran (base unless FLOW_VARIANT is given) and fails when a unit
+# is not closed or a report is missing. make pnr-report does the same for every variant found,
+# or for FLOW_VARIANT alone.
 
 FLOW_HOME ?= /opt/orfs/flow
 PNR_RUNS ?= $(abspath $(CURDIR)/../pnr_runs)
 PNR_UNITS := mtm_gate_timebase mtm_gate mtm_ingress mtm_egress mtm_regs mtm_pool mtm_reserve \
   mtm_bankarray
 PNR_CONFIG := $(abspath syn/pnr/config.mk)
+PNR_VARIANT = --variant $(or $(FLOW_VARIANT),base)
 PNR_MAKE = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
   FLOW_HOME=$(FLOW_HOME)
 
@@ -22,10 +26,10 @@ pnr:
 	status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
 	done; \
-	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(PNR_UNITS) && exit $$status
+	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(PNR_VARIANT) $(PNR_UNITS) && exit $$status
 else
 pnr: pnr-unit
-	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(UNIT)
+	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(PNR_VARIANT) $(UNIT)
 endif
 
 pnr-unit:
@@ -35,7 +39,7 @@ pnr-unit:
 	  WORK_HOME=$(PNR_RUNS)/$(UNIT) > $(PNR_RUNS)/$(UNIT)/flow$(if $(FLOW_VARIANT),_$(FLOW_VARIANT)).log 2>&1
 
 pnr-report:
-	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(UNIT)
+	python3 syn/pnr/report.py --runs $(PNR_RUNS) $(if $(FLOW_VARIANT),--variant $(FLOW_VARIANT)) $(UNIT)
 
 pnr-final:
 	cd $(PNR_RUNS)/$(UNIT) && env -u MAKEFLAGS -u MFLAGS $(PNR_MAKE) UNIT=$(UNIT) \
