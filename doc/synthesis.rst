@@ -2,8 +2,9 @@ Synthesis and timing
 ====================
 
 ``make synth`` maps the large build to the IHP SG13G2 standard cells with
-Yosys and times it with OpenSTA at the slow corner (1.08 V, 125 C) and
-64 MHz. Each bank is the kit's one-port 512 x 32 macro, and the other RAMs
+Yosys and times it with OpenSTA at 64 MHz, setup at the slow corner
+(1.08 V, 125 C) and the release of the synchronized reset at the slow and
+the fast corner (1.32 V, -40 C for the cells, -55 C for the macros). Each bank is the kit's one-port 512 x 32 macro, and the other RAMs
 go to the nearest kit macros through the wrappers ``mtm_sram_sp`` and
 ``mtm_sram_2p``. The results are those of the whole large build, with
 every unit instance in place.
@@ -32,14 +33,17 @@ The flow has four steps, all run by ``make synth``.
      - The glue logic of ``mtm_top`` mapped with every unit as a black box,
        then joined with the unit netlists, cell statistics
    * - Timing
-     - ``syn/sta.tcl``, ``syn/mtm_top.sdc``
-     - OpenSTA on the joined netlist with the cell and macro Liberty files,
-       with the worst path of each pair of units
+     - ``syn/sta.tcl``, ``syn/reset_tree.tcl``, ``syn/mtm_top.sdc``
+     - OpenSTA on the joined netlist with the cell and macro Liberty files of
+       both corners, after a buffer tree is put on the synchronized reset,
+       with the worst path of each pair of units and the reset release
    * - Budgets
-     - ``syn/sta_units.py``, ``syn/sta_unit.tcl``, ``syn/mtm_top.sdc``
+     - ``syn/sta_units.py``, ``syn/sta_unit.tcl``, ``syn/reset_tree.tcl``,
+       ``syn/mtm_top.sdc``
      - OpenSTA on each distinct unit netlist alone, with the same
-       constraints, for the paths from its inputs to its registers, from its
-       registers to its outputs and from its inputs to its outputs
+       constraints, for the paths from its inputs (``rst_ni`` included) to
+       its registers, from its registers to its outputs and from its inputs
+       to its outputs, and the release of its ``rst_ni`` at both corners
    * - Summary
      - ``syn/report.py``
      - ``$(BUILD_DIR)/syn/summary.txt`` and the checks below, which make
@@ -49,8 +53,11 @@ The flow has four steps, all run by ``make synth``.
 netlists, for a change of constraints.
 
 The summary fails when the worst slack of the whole build is below 20% of the
-period (3.125 ns), when a unit run alone has a path with negative slack, or
-when a report is missing or cannot be parsed.
+period (3.125 ns), when a unit run alone has a path with negative slack, when
+a reset pin that the synchronized reset reaches has no recovery or no removal
+check, when a recovery, removal or reset-to-output path of the build or of a
+unit alone has negative slack at either corner, or when a report is missing
+or cannot be parsed.
 
 ``syn/synth_units.py --only REGEX`` maps only the unit instances whose path
 matches into the cache, so that a later ``make synth`` takes them from there.
@@ -126,7 +133,61 @@ cycle (9.375 ns, less the setup time of the capturing flop) for a path from one
 of its inputs to a register or from a register to one of its outputs, and 20%
 for a path from an input straight to an output. A path between two units
 meets both budgets when each unit, timed alone, shows no negative slack. Hold
-is not checked before placement.
+is not checked before placement, except for the reset release below.
+
+Reset release
+~~~~~~~~~~~~~
+
+``mtm_reset_sync`` releases the reset on a clock edge. The release must
+reach every reset pin within that cycle, and so must ``s_axis_tready_o``,
+which ``mtm_ingress`` drives from the synchronized reset. In the netlist the
+synchronized reset is one unbuffered net on each level of the hierarchy,
+so ``syn/reset_tree.tcl`` first puts a buffer tree on it in OpenSTA and
+then times recovery and removal at every reset pin, and the paths from the
+reset to outputs against the output delays, at both corners. OpenSTA's
+recovery and removal checks are on (``sta_recovery_removal_checks_enabled``),
+and every sequential cell of the library with a reset pin has recovery and
+removal arcs in both Liberty files. The summary counts the reset pins that
+the tree reaches and fails if one of them has no recovery or no removal
+check.
+
+.. list-table:: What the reset check assumes
+   :header-rows: 1
+
+   * - Item
+     - Assumption
+   * - Tree cell
+     - ``sg13g2_buf_4``
+   * - Loads
+     - at most 8 on a net of the tree, the library's default maximum
+       fanout
+   * - Structure
+     - one tree for each net of the hierarchy, and one for each net that
+       the reset reaches through a buffer or an inverter; a net inside a
+       unit or sub-unit with more than one load is buffered down to one
+       buffer at its port, so each level of hierarchy adds a buffer; the
+       synchronizer's output drives up to 8 buffers; loads are grouped in
+       netlist order, not by place
+   * - Wires
+     - none: no wire capacitance or resistance
+   * - Clock
+     - ideal: the synchronizer and every reset pin see the edge at the same
+       time
+
+The tree exists in the timing run only, and the netlist that ``make synth``
+writes has none. The check therefore shows that a tree of real cells fits in
+the cycle at both corners, with the loads of the netlist. It does not cover the wire
+delay of a tree that spans the die, the tree that a layout builds (which
+follows placement and uses the cells that repair chooses), or clock skew
+between the synchronizer and a reset pin, which decides the removal check
+once the clock is propagated. No flow lays out the whole build. Each unit
+layout (``make pnr``) times its own reset tree with wires, from ``rst_ni``
+with the input delays of the constraints.
+
+A unit timed alone has a tree of the same kind from its ``rst_ni`` port.
+``rst_ni`` is also one of its inputs for the input budgets, so a path from
+it to a register or an output must meet them like any other. The
+synchronizer's own ``rst_ni`` is the asynchronous reset and is not timed.
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
@@ -137,24 +198,57 @@ Timing exceptions
    * - Exception
      - File
      - Reason
+   * - ``set_false_path -from [get_ports rst_ni] -through
+       [get_pins u_reset_sync/rst_ni]``
+     - ``syn/mtm_top.sdc``, ``mtm_top`` only
+     - The reset at the top's ``rst_ni`` is asserted asynchronously and has
+       no timing relation to ``clk_i``. It reaches only the two flops of
+       ``mtm_reset_sync``, whose second stage resolves a release near the
+       clock edge. The synchronizer's output is timed.
    * - ``set_false_path -from [get_ports rst_ni]``
-     - ``syn/mtm_top.sdc``
-     - ``rst_ni`` is asserted asynchronously and released through
-       ``mtm_reset_sync``, so it has no timing relation to ``clk_i``.
-   * - ``set_false_path -through u_reset_sync/rst_no``
-     - ``syn/sta.tcl``
-     - Before placement the synchronized reset is one unbuffered net to
-       every flop. Its recovery and data paths are timed once the reset
-       tree is buffered, so only data pins are timed here.
+     - ``syn/sta_unit.tcl``, ``mtm_reset_sync`` timed alone only
+     - The same asynchronous input, seen at the synchronizer's own port.
 
 There is no multicycle path, and no other exception.
 
 Results
 -------
 
-``make synth`` ran from scratch on commit 61fcedf with the constraints
-above, in 2,857 s of synthesis and 486 s of OpenSTA on a loaded machine. That
-commit's egress also registered the scheduled reservation pointer, which
+The release of the synchronized reset was timed by ``make synth`` on the RTL
+of commit e0ebe55 (``SYN_JOBS=2``). The tree reached 87,556 reset pins, every
+one with a recovery and a removal check, through 12,880 buffers, at most 11
+on a path (to ``u_reserve/u_be``). Every output path of the reset ends at an
+``s_axis_tready_o`` bit.
+
+.. list-table:: Release of the synchronized reset, slack in ns (``make synth``)
+   :header-rows: 1
+
+   * - Corner
+     - Recovery
+     - Removal
+     - To ``s_axis_tready_o``, maximum
+     - To ``s_axis_tready_o``, minimum
+   * - slow
+     - +13.178
+     - +1.214
+     - +8.144
+     - +0.803
+   * - fast
+     - +14.590
+     - +0.506
+     - +8.850
+     - +0.226
+
+Timed alone, every unit's ``rst_ni`` meets its recovery and removal checks
+at both corners, the closest being removal at the fast corner in
+``mtm_egress`` (+0.310 ns). The path from ``rst_ni`` to ``s_tready_o`` of
+``mtm_ingress`` has +2.618 ns at the slow corner against the maximum delays
+and +0.074 ns at the fast corner against the minimum delays.
+
+The figures below are from an earlier run. ``make synth`` ran from scratch on
+commit 61fcedf with the port budgets above, while the synchronized reset was
+still cut, in 2,857 s of synthesis and 486 s of OpenSTA on a loaded machine.
+That commit's egress also registered the scheduled reservation pointer, which
 has since been withdrawn (Egress port budgets), so the egress input figure
 below is better than this version's by the difference given there. The
 target fails on four checks.

@@ -177,6 +177,67 @@ def parse_value(build, name, label):
     return float(match.group(1))
 
 
+CORNERS = ("slow", "fast")
+RESET_COUNT_LINE = re.compile(r"^reset_pins (\d+) recovery (\d+) removal (\d+)$")
+RESET_TREE_LINE = re.compile(r"^tree buffers (\d+) fanout (\d+) cell (\S+)$")
+RESET_PATH_LINE = re.compile(r"^(recovery|removal|output max|output min) (slow|fast) "
+                             r"(?:(-?\d+\.\d+) (\S+) (\S+) (\d+)|none)$")
+RESET_CHECKS = ("recovery", "removal", "output max", "output min")
+
+
+# figures of the reset release (syn/reset_tree.tcl): every line present and parsed
+def parse_reset(folder):
+    text = read_section(folder, "reset.txt")
+    reset = {"paths": {}}
+    for line in text.splitlines():
+        count = RESET_COUNT_LINE.match(line)
+        tree = RESET_TREE_LINE.match(line)
+        path = RESET_PATH_LINE.match(line)
+        if count:
+            reset["pins"], reset["recovery_pins"], reset["removal_pins"] = map(int, count.groups())
+        elif tree:
+            reset["buffers"], reset["fanout"], reset["cell"] = (int(tree.group(1)),
+                                                               int(tree.group(2)), tree.group(3))
+        elif path:
+            check, corner, slack, start, end, levels = path.groups()
+            reset["paths"][(check, corner)] = None if slack is None else {
+                "slack": float(slack), "start": start, "end": end, "levels": int(levels)}
+        else:
+            raise ReportError(f"{folder / 'reset.txt'}: cannot parse '{line}'")
+    for key in ("pins", "buffers"):
+        if key not in reset:
+            raise ReportError(f"{folder / 'reset.txt'}: no reset_pins or tree line")
+    for check in RESET_CHECKS:
+        for corner in CORNERS:
+            if (check, corner) not in reset["paths"]:
+                raise ReportError(f"{folder / 'reset.txt'}: no '{check} {corner}' line")
+    return reset
+
+
+# every reset pin timed, a recovery and removal path at each corner, no negative slack
+def reset_failures(name, reset):
+    failures = []
+    if reset["pins"] == 0:
+        failures.append(f"{name}: the synchronized reset reaches no reset pin")
+    for check, key in (("recovery", "recovery_pins"), ("removal", "removal_pins")):
+        if reset[key] != reset["pins"]:
+            failures.append(f"{name}: {reset['pins'] - reset[key]} of {reset['pins']} reset pins "
+                            f"have no {check} check")
+    for (check, corner), path in sorted(reset["paths"].items()):
+        if path is None:
+            if check in ("recovery", "removal"):
+                failures.append(f"{name}: no {check} path at the {corner} corner")
+        elif path["slack"] < 0:
+            failures.append(f"{name}: reset {check} at the {corner} corner misses by "
+                            f"{-path['slack']:.3f} ns ({path['start']} to {path['end']})")
+    return failures
+
+
+def reset_slack(reset, check, corner):
+    path = reset["paths"][(check, corner)]
+    return "none" if path is None else f"{path['slack']:.3f}"
+
+
 def parse_runtime(build):
     text = read_section(build, "runtime.txt")
     steps = {}
@@ -217,7 +278,7 @@ def parse_budget(folder, name):
         if text.strip() != "No paths found.":
             raise ReportError(f"{folder / name}: cannot parse")
         return None
-    return parse_paths(folder, name)[0]
+    return min(parse_paths(folder, name), key=lambda path: path["slack"])
 
 
 BUDGET_KINDS = (("input", "budget_in.txt"), ("output", "budget_out.txt"),
@@ -230,6 +291,8 @@ def report_budgets(units_dir, top):
     names = [line.strip() for line in read_section(units_dir, "units.txt").splitlines()
              if line.strip()]
     worst = {}
+    reset_worst = {}
+    failures = []
     for name in names:
         folder = units_dir / unit_dir(unit_path(name, top))
         same = folder / "same_as.txt"
@@ -237,6 +300,17 @@ def report_budgets(units_dir, top):
             folder = units_dir / unit_dir(unit_path(same.read_text().strip(), top))
         instance = unit_path(name, top)
         unit = unit_of(instance + "/", False, top)
+        # the synchronizer's rst_ni is the asynchronous reset itself (syn/sta_unit.tcl)
+        if base_name(name) != "mtm_reset_sync":
+            reset = parse_reset(folder)
+            failures += reset_failures(instance, reset)
+            for (check, corner), path in reset["paths"].items():
+                key = (unit, corner, check)
+                if path is not None and (reset_worst.get(key) is None
+                                         or path["slack"] < reset_worst[key]["slack"]):
+                    reset_worst[key] = path
+                else:
+                    reset_worst.setdefault(key, None)
         for kind, file_name in BUDGET_KINDS:
             path = parse_budget(folder, file_name)
             if path is None:
@@ -245,7 +319,6 @@ def report_budgets(units_dir, top):
             if key not in worst or path["slack"] < worst[key]["slack"]:
                 worst[key] = dict(path, instance=instance)
     rows = []
-    failures = []
     for unit, kind in sorted(worst):
         path = worst[(unit, kind)]
         rows.append([unit, kind, f"{path['slack']:.3f}", f"{path['arrival']:.3f}", path["levels"],
@@ -256,6 +329,19 @@ def report_budgets(units_dir, top):
     lines = ["Port budgets of each unit run alone", ""]
     lines += table(["Unit", "Paths", "Slack", "Arrival", "Levels", "Instance", "Startpoint",
                     "Endpoint"], rows)
+    lines.append("")
+
+    reset_rows = []
+    for unit in sorted({key[0] for key in reset_worst}):
+        for corner in CORNERS:
+            row = [unit, corner]
+            for check in RESET_CHECKS:
+                path = reset_worst[(unit, corner, check)]
+                row.append("none" if path is None else f"{path['slack']:.3f}")
+            reset_rows.append(row)
+    lines += ["Release of rst_ni in each unit run alone, worst instance, slack (ns)", ""]
+    lines += table(["Unit", "Corner", "Recovery", "Removal", "To output, max",
+                    "To output, min"], reset_rows)
     lines.append("")
     return lines, failures
 
@@ -274,6 +360,7 @@ def report_build(build, sram_lib, area_cache):
     wns = parse_value(build, "wns.txt", "wns max")
     tns = parse_value(build, "tns.txt", "tns max")
     worst = parse_value(build, "worst.txt", "worst slack max")
+    reset = parse_reset(build)
     runtime = parse_runtime(build)
 
     lines = [f"{top}", "", "Cells and area by unit", ""]
@@ -304,15 +391,32 @@ def report_build(build, sram_lib, area_cache):
         lines += table(["Macro", "Count", "Area each (um2)", "Area (um2)"], macro_rows)
         lines.append("")
 
-    lines += ["Timing at the slow corner, 15.625 ns clock", ""]
+    lines += ["Setup and recovery, 15.625 ns clock", ""]
     lines += table(["Result", "Value"], [
-        ["WNS (ns)", f"{wns:.3f}"],
-        ["TNS (ns)", f"{tns:.3f}"],
-        ["Worst slack (ns)", f"{worst:.3f}"],
-        ["Worst internal slack (ns)", f"{internal[0]['slack']:.3f}"],
+        ["WNS, slow and fast (ns)", f"{wns:.3f}"],
+        ["TNS, slow and fast (ns)", f"{tns:.3f}"],
+        ["Worst slack, slow and fast (ns)", f"{worst:.3f}"],
+        ["Worst internal slack, slow (ns)", f"{min(path['slack'] for path in internal):.3f}"],
         ["Synthesis time (s)", runtime["synth"]],
         ["STA time (s)", runtime["sta"]],
     ])
+    lines.append("")
+
+    lines += ["Release of the synchronized reset, slack (ns)", ""]
+    lines += table(["Corner", "Recovery", "Removal", "To output, max", "To output, min"],
+                   [[corner] + [reset_slack(reset, check, corner) for check in RESET_CHECKS]
+                    for corner in CORNERS])
+    lines.append("")
+    lines.append(f"Reset pins reached: {reset['pins']}, with a recovery check "
+                 f"{reset['recovery_pins']}, with a removal check {reset['removal_pins']}. "
+                 f"Tree: {reset['buffers']} {reset['cell']}, at most {reset['fanout']} loads "
+                 f"a net.")
+    for check in RESET_CHECKS:
+        for corner in CORNERS:
+            path = reset["paths"][(check, corner)]
+            if path is not None:
+                lines.append(f"Worst {check}, {corner}: {path['start']} to {path['end']}, "
+                             f"{path['levels']} tree buffers")
     lines.append("")
 
     lines += ["Worst path into each unit", ""]
@@ -337,14 +441,14 @@ def report_build(build, sram_lib, area_cache):
 
     lines += ["Worst paths", ""]
     path_rows = []
-    for path in paths:
+    for path in sorted(paths, key=lambda path: path["slack"])[:20]:
         path_rows.append([f"{path['slack']:.3f}", f"{path['arrival']:.3f}", path["levels"],
                           unit_of(path["start"], path["start_is_port"], top), path["start"],
                           unit_of(path["end"], path["end_is_port"], top), path["end"]])
     lines += table(["Slack", "Arrival", "Levels", "From unit", "Startpoint", "To unit", "Endpoint"],
                    path_rows)
     lines.append("")
-    return lines, worst
+    return lines, worst, reset_failures(top, reset)
 
 
 def main():
@@ -363,8 +467,9 @@ def main():
     failures = []
     for build in args.builds:
         try:
-            build_lines, worst = report_build(build, args.sram_lib, area_cache)
+            build_lines, worst, build_failures = report_build(build, args.sram_lib, area_cache)
             lines += build_lines
+            failures += build_failures
             if args.period_ps:
                 target = args.margin * args.period_ps / 1000
                 if worst < target:

@@ -1,27 +1,34 @@
 set top $::env(TOP)
 set out_dir $::env(OUT_DIR)
 
-read_liberty $::env(CELL_LIB)
+define_corners slow fast
+read_liberty -corner slow $::env(CELL_LIB)
+read_liberty -corner fast $::env(CELL_LIB_FAST)
 foreach lib [glob $::env(SRAM_LIB)/RM_IHPSG13_*_slow_1p08V_125C.lib] {
-  read_liberty $lib
+  read_liberty -corner slow $lib
+}
+foreach lib [glob $::env(SRAM_LIB)/RM_IHPSG13_*_fast_1p32V_m55C.lib] {
+  read_liberty -corner fast $lib
 }
 read_verilog $out_dir/$top.v
 link_design $top
+
+# synchronized reset, buffered before it is timed
+source [file join [file dirname [info script]] reset_tree.tcl]
+set reset_pin [get_pins u_reset_sync/rst_no]
+buffer_reset_tree [get_nets -of_objects $reset_pin]
 read_sdc $::env(SDC_FILE)
 
-# The synchronized reset is one unbuffered net to every flop until placement, so its
-# recovery and data paths are cut here and timed once the tree is buffered.
-set reset_pin [get_pins -quiet u_reset_sync/rst_no]
-if {[llength $reset_pin] > 0} {
-  set_false_path -through $reset_pin
-}
-
-report_checks -path_delay max -group_path_count 20 -fields {fanout} -digits 3 > $out_dir/paths.txt
-report_checks -path_delay max -from [all_registers] -to [all_registers] -fields {fanout} \
+report_checks -path_delay max -scenes slow -group_path_count 20 -fields {fanout} -digits 3 > $out_dir/paths.txt
+report_checks -path_delay max -scenes slow -from [all_registers] -to [all_registers] -fields {fanout} \
   -digits 3 > $out_dir/internal.txt
 report_tns -digits 3 > $out_dir/tns.txt
 report_wns -digits 3 > $out_dir/wns.txt
 report_worst_slack -max -digits 3 > $out_dir/worst.txt
+
+# release of the synchronized reset at both corners: recovery and removal at every reset pin,
+# paths to outputs
+report_reset $out_dir/reset.txt $out_dir/reset_paths.txt [list -through $reset_pin]
 
 # worst path of each pair of units, the ports counting as one unit
 proc unit_of_pin {top name} {
@@ -45,4 +52,4 @@ dict for {from from_points} $starts {
     group_path -name "$from>$to" -from $from_points -to $to_points
   }
 }
-report_checks -path_delay max -fields {fanout} -digits 3 > $out_dir/pairs.txt
+report_checks -path_delay max -scenes slow -fields {fanout} -digits 3 > $out_dir/pairs.txt

@@ -29,7 +29,8 @@ def main():
 
     def time_unit(unit):
         out_dir = args.units / unit_dir(unit_path(unit, args.top))
-        for name in ("budget_in.txt", "budget_out.txt", "budget_through.txt"):
+        for name in ("budget_in.txt", "budget_out.txt", "budget_through.txt", "reset.txt",
+                     "reset_paths.txt"):
             (out_dir / name).unlink(missing_ok=True)
         with (out_dir / "sta.log").open("w") as log:
             result = subprocess.run(["sta", "-no_splash", "-exit", args.script],

@@ -2,9 +2,10 @@ SYN_DIR ?= $(BUILD_DIR)/syn
 SYN_JOBS ?= 3
 SYN_CACHE ?= $(BUILD_DIR)/syn_cache
 SYN_CELL_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SYN_CELL_LIB_FAST = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 SYN_PERIOD_PS = 15625
 SYN_SDC = syn/mtm_top.sdc
-SYN_ENV = TMPDIR=/tmp CELL_LIB=$(SYN_CELL_LIB) SRAM_LIB=$(SRAM_LIB) PERIOD_PS=$(SYN_PERIOD_PS) \
+SYN_ENV = TMPDIR=/tmp CELL_LIB=$(SYN_CELL_LIB) CELL_LIB_FAST=$(SYN_CELL_LIB_FAST) SRAM_LIB=$(SRAM_LIB) PERIOD_PS=$(SYN_PERIOD_PS) \
   SDC_FILE=$(SYN_SDC) SYN_READ=$(SYN_DIR)/read/read.il
 
 .PHONY: synth
