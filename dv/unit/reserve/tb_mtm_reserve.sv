@@ -3,6 +3,7 @@ module tb_mtm_reserve;
 
   localparam int unsigned Seed = 32'h5eed_0003;
   localparam int RandomCycles = 40000;
+  localparam int GreedyRounds = 300;
   localparam int DrainCycles = 20000;
   localparam int BeLatency = 3;
   localparam int VposMod = 1 << VposW;
@@ -1146,7 +1147,6 @@ module tb_mtm_reserve;
 
   function automatic void model_update();
     int room[NumQueues];
-    int running[NumQueues];
     int advance[NumQueues];
     bit sched_ok[N];
     int sched_base[N];
@@ -1193,7 +1193,6 @@ module tb_mtm_reserve;
     // scheduled reservations, ascending port
     for (int q = 0; q < NumQueues; q++) begin
       room[q] = SegWords - distance(release_m[q], ptr_m[q]);
-      running[q] = 0;
       advance[q] = 0;
       requests[q] = 0;
     end
@@ -1206,10 +1205,10 @@ module tb_mtm_reserve;
         if (ctx_m[c].active && !ctx_m[c].done) begin
           n_sched_busy++;
         end else begin
-          running[q] += int'(sched_req[p].words);
-          if (running[q] <= room[q]) begin
+          // a refused frame takes no room from the frames after it
+          if (advance[q] + int'(sched_req[p].words) <= room[q]) begin
             sched_ok[p]   = 1;
-            sched_base[p] = wrap(ptr_m[q] + running[q] - int'(sched_req[p].words));
+            sched_base[p] = wrap(ptr_m[q] + advance[q]);
             advance[q] += int'(sched_req[p].words);
           end else begin
             n_sched_full++;
@@ -1754,8 +1753,9 @@ module tb_mtm_reserve;
     egress_stall[queue] = 1;
     egress_stall[dest] = 1;
 
-    // scheduled: the third overflows, so the fourth is refused as well
+    // scheduled: the third overflows by one word, and the fourth fits in what is left
     room = SegWords - distance(release_m[queue], ptr_m[queue]);
+    expect_that(room >= 602, "room, queue too full for the test");
     sched_frame(0, dest, 300, 2);
     sched_frame(1, dest, 300, 2);
     sched_frame(2, dest, room - 600 + 1, 2);
@@ -1763,7 +1763,8 @@ module tb_mtm_reserve;
     step();
     step();
     expect_that(obs_sched_rsp[0].ok && obs_sched_rsp[1].ok, "room, first two accepted");
-    expect_that(!obs_sched_rsp[2].ok && !obs_sched_rsp[3].ok, "room, later two refused");
+    expect_that(!obs_sched_rsp[2].ok, "room, third refused");
+    expect_that(obs_sched_rsp[3].ok, "room, fourth accepted after the refusal");
     settle();
     room = SegWords - distance(release_m[queue], ptr_m[queue]);
     sched_frame(5, dest, room, 1);
@@ -1796,6 +1797,163 @@ module tb_mtm_reserve;
     egress_stall[queue] = 0;
     egress_stall[dest] = 0;
     steps(400);
+  endtask
+
+  // the header write of every accepted port lands on the base expected for it
+  task automatic expect_headers(int queue[N], logic [N-1:0] accepted, int base[N], string what);
+    logic [N-1:0] seen = '0;
+    int guard = 0;
+    while (seen != accepted) begin
+      step();
+      for (int p = 0; p < N; p++) begin
+        if (accepted[p] && !seen[p] && obs_gnt[p]) begin
+          seen[p] = 1'b1;
+          expect_that(obs_cmd[p].bank == bank_t'(bank_of(queue[p], base[p])) &&
+                      obs_cmd[p].row == row_t'(row_of(base[p])),
+                      $sformatf("%s, header of port %0d at bank %0d row %0d, expected base %0d",
+                                what, p, obs_cmd[p].bank, obs_cmd[p].row, base[p]));
+        end
+      end
+      guard++;
+      expect_that(guard < 200, $sformatf("%s, header writes missing", what));
+    end
+  endtask
+
+  // a refused frame takes no room from a later frame of its cycle
+  task automatic test_fit_after_drop();
+    int dest = 5;
+    int queue = N + dest;
+    int lengths[4] = '{78, 163, 81, 17};
+    int start;
+    int base[N];
+    int queues[N];
+    logic [N-1:0] accepted;
+    queues = '{default: queue};
+    egress_stall[queue] = 1;
+    expect_that(distance(release_m[queue], ptr_m[queue]) == 0, "fit after drop, queue not empty");
+    for (int k = 0; k < 2; k++) begin
+      sched_frame(4, dest, 382, 1);
+      settle();
+    end
+    expect_that(distance(release_m[queue], ptr_m[queue]) == 764, "fit after drop, 764 reserved");
+    start = ptr_m[queue];
+
+    // 260 words of room: 78 and 163 fit, 81 does not fit in 19, 17 does
+    for (int p = 0; p < 4; p++) begin
+      sched_frame(p, dest, lengths[p], 1);
+      s_hold[p] = 1;
+    end
+    step();
+    step();
+    expect_that(obs_sched_rsp[0].ok && obs_sched_rsp[1].ok, "fit after drop, ports 0 and 1");
+    expect_that(obs_sched_rsp[2].valid && !obs_sched_rsp[2].ok, "fit after drop, port 2 refused");
+    expect_that(obs_sched_rsp[3].ok, "fit after drop, port 3 accepted");
+    expect_that(rsv_ptr[queue] == vpos_t'(wrap(start + 258)), "fit after drop, pointer");
+    base = '{default: 0};
+    base[0] = start;
+    base[1] = wrap(start + 78);
+    base[3] = wrap(start + 241);
+    accepted = '0;
+    accepted[0] = 1'b1;
+    accepted[1] = 1'b1;
+    accepted[3] = 1'b1;
+    for (int p = 0; p < 4; p++) s_hold[p] = 0;
+    expect_headers(queues, accepted, base, "fit after drop");
+    settle();
+    drain(queue);
+    egress_stall[queue] = 0;
+  endtask
+
+  // random scheduled requests of one cycle to two queues, against a greedy fit in port order
+  task automatic test_sched_greedy();
+    int fit_after_drop = 0;
+    int refused = 0;
+    int both = 0;
+    for (int round = 0; round < GreedyRounds; round++) begin
+      int dest[2];
+      int left[2];
+      int next[2];
+      int base[2][N];
+      int base_all[N];
+      int queue[N];
+      logic [N-1:0] accepted[2];
+      logic [N-1:0] requested;
+      logic [1:0] dropped;
+      logic [1:0] asked;
+      int fills;
+
+      dest[0] = $urandom_range(N - 1);
+      dest[1] = (dest[0] + $urandom_range(N - 1, 1)) % N;
+      for (int k = 0; k < 2; k++) egress_stall[N+dest[k]] = 1;
+
+      // fill the first queue to a random depth
+      fills = $urandom_range(3);
+      for (int k = 0; k < fills; k++) begin
+        sched_frame(N - 1, dest[0], $urandom_range(382, 100), 1);
+        settle();
+      end
+
+      for (int k = 0; k < 2; k++) begin
+        int queue = N + dest[k];
+        left[k] = SegWords - distance(release_m[queue], ptr_m[queue]);
+        next[k] = ptr_m[queue];
+        accepted[k] = '0;
+        base[k] = '{default: 0};
+      end
+      dropped = '0;
+      asked = '0;
+      requested = '0;
+      for (int p = 0; p < N; p++) begin
+        if ($urandom_range(9) < 7) begin
+          int k = $urandom_range(3) == 0 ? 1 : 0;
+          int words = $urandom_range(1) == 0 ? $urandom_range(382, 2) : $urandom_range(60, 2);
+          sched_frame(p, dest[k], words, 1);
+          s_hold[p] = 1;
+          requested[p] = 1'b1;
+          asked[k] = 1'b1;
+          if (words <= left[k]) begin
+            accepted[k][p] = 1'b1;
+            base[k][p] = next[k];
+            next[k] = wrap(next[k] + words);
+            left[k] -= words;
+            if (dropped[k]) fit_after_drop++;
+          end else begin
+            dropped[k] = 1'b1;
+            refused++;
+          end
+        end
+      end
+      if (asked == 2'b11) both++;
+      step();
+      step();
+
+      for (int p = 0; p < N; p++) begin
+        expect_that(obs_sched_rsp[p].valid == requested[p] &&
+                    obs_sched_rsp[p].ok == (accepted[0][p] || accepted[1][p]), $sformatf(
+                    "greedy round %0d, port %0d response %b%b, expected %b%b", round, p,
+                    obs_sched_rsp[p].valid, obs_sched_rsp[p].ok, requested[p],
+                    accepted[0][p] || accepted[1][p]));
+      end
+      for (int k = 0; k < 2; k++) begin
+        expect_that(rsv_ptr[N+dest[k]] == vpos_t'(next[k]), $sformatf(
+                    "greedy round %0d, pointer of queue %0d", round, N + dest[k]));
+      end
+      for (int p = 0; p < N; p++) begin
+        queue[p] = accepted[1][p] ? N + dest[1] : N + dest[0];
+        base_all[p] = accepted[1][p] ? base[1][p] : base[0][p];
+        s_hold[p] = 0;
+      end
+      expect_headers(queue, accepted[0] | accepted[1], base_all, $sformatf(
+                     "greedy round %0d", round));
+      settle();
+      for (int k = 0; k < 2; k++) begin
+        drain(N + dest[k]);
+        egress_stall[N+dest[k]] = 0;
+      end
+    end
+    $display("greedy: refused %0d accepted after a refusal %0d rounds with two queues %0d",
+             refused, fit_after_drop, both);
+    expect_that(fit_after_drop > 50 && refused > 100 && both > 50, "coverage, greedy");
   endtask
 
   // a header rewrite must not land on a later frame
@@ -2540,6 +2698,8 @@ module tb_mtm_reserve;
     test_read_wins();
     test_four_sched();
     test_room();
+    test_fit_after_drop();
+    test_sched_greedy();
     test_late_rewrite();
     test_ring_off();
     test_threshold_detour();
