@@ -130,6 +130,21 @@ Top-level tests
      - an errored scheduled frame that also underruns (ct_errored and
        underrun both counted), scheduled runts behind a waiting frame
        (sched_full against the frames missing)
+   * - ``sched_fit``
+     - scheduled queue 5 held by its EGRESS_EN bit with 764 of 1,024 words
+       reserved, then first beats of ports 0 to 3 in one cycle on streams of
+       78, 163, 81 and 17 words: ports 0, 1 and 3 placed, port 2 dropped and
+       counted once in its sched_full. QUEUE_WATERMARK after the cycle, the
+       order and bytes at the egress, frame_in and frame_out against a hand
+       count, large and small builds
+   * - ``sched_fit_random``
+     - 40 rounds on a random queue held by its EGRESS_EN bit and filled to 8
+       to 420 words short of full, then two cycles of first beats from 2 to 8
+       ports on streams of random maximum length, some sized to take exactly
+       the room left. The reference model decides each request in ascending
+       port order against the room that the accepted earlier requests leave.
+       QUEUE_WATERMARK after each cycle, sched_full per port and round, order
+       and bytes at the egress, large and small builds
    * - ``counters_ring``
      - multicast frames against a count of every counter of every port after
        each step: the ingress checks (fcs_error, runt, oversize, bad_tkeep,

@@ -653,6 +653,8 @@ package mtm_tb_pkg;
     longint second_cycle;
     longint last_cycle;
     itime_t itime;
+    int sched_state;
+    int sched_seq = -1;
   endclass
 
   class mtm_expect;
@@ -683,6 +685,9 @@ package mtm_tb_pkg;
     mtm_mc_frame mc;
     bit reference;
     int round = -1;
+    int sched_state;
+    int sched_seq = -1;
+    int sched_words;
 
     function string describe();
       return $sformatf(
@@ -1618,6 +1623,106 @@ package mtm_tb_pkg;
     endfunction
   endclass
 
+  // Scheduled reservations of the queues whose release position is known. A test freezes a queue
+  // while its egress is disabled and the queue is empty, so its release position stays at its
+  // reservation position of that cycle, and every later request is decided against the words
+  // placed since. A request is taken in the cycle after its first beat unless it waits behind its
+  // port's previous frame, whose final header write has no given cycle, so a request to a frozen
+  // queue within SchedSettle cycles of its port's previous last beat is a stimulus error.
+  localparam int SchedSettle = 256;
+  localparam int SchedUnknown = 0;
+  localparam int SchedPlaced = 1;
+  localparam int SchedDropped = 2;
+
+  class mtm_sched_model;
+    bit frozen[NumPorts];
+    int used[NumPorts];
+    int next_seq[NumPorts];
+    int last_seq[NumPorts];
+    longint last_end[NumPorts];
+
+    // the requests of the current cycle for each queue
+    longint cycle_of[NumPorts];
+    int in_cycle[NumPorts];
+    bit dropped_before[NumPorts];
+
+    // figures of the frozen queues
+    int requests;
+    int placed;
+    int dropped;
+    int placed_after_drop;
+    int exact_fits;
+    int contended_cycles;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (frozen[q]) begin
+        frozen[q] = 0;
+        used[q] = 0;
+        last_end[q] = -longint'(SchedSettle);
+        cycle_of[q] = -1;
+        in_cycle[q] = 0;
+        dropped_before[q] = 0;
+        next_seq[q] = 0;
+        last_seq[q] = -1;
+      end
+    endfunction
+
+    static function int words_of(int max_len);
+      return (max_len + WordBytes - 1) / WordBytes + 1;
+    endfunction
+
+    function int room(int q);
+      return SegWords - used[q];
+    endfunction
+
+    function void freeze(int q);
+      frozen[q] = 1;
+      used[q] = 0;
+      cycle_of[q] = -1;
+    endfunction
+
+    function void thaw(int q);
+      frozen[q] = 0;
+    endfunction
+
+    // in ascending port order within one cycle
+    function int reserve(int src, int q, int max_len, longint c0, output int seq);
+      int words = words_of(max_len);
+      seq = -1;
+      if (!frozen[q]) return SchedUnknown;
+      if (c0 - last_end[src] < longint'(SchedSettle))
+        mtm_log::error($sformatf("stimulus: scheduled frame of port %0d to frozen queue %0d starts in cycle %0d, %0d cycles after the port's previous last beat, and may wait",
+                                 src, q, c0, c0 - last_end[src]));
+      if (cycle_of[q] != c0) begin
+        cycle_of[q] = c0;
+        in_cycle[q] = 0;
+        dropped_before[q] = 0;
+      end
+      if (++in_cycle[q] == 2) contended_cycles++;
+      requests++;
+      if (words <= room(q)) begin
+        if (words == room(q)) exact_fits++;
+        if (dropped_before[q]) placed_after_drop++;
+        used[q] += words;
+        seq = next_seq[q]++;
+        placed++;
+        return SchedPlaced;
+      end
+      dropped_before[q] = 1;
+      dropped++;
+      return SchedDropped;
+    endfunction
+
+    function string summary();
+      return $sformatf("scheduled requests to frozen queues: %0d, %0d cycles with several requests to one queue, %0d placed (%0d exactly filling the room, %0d after a drop in the same cycle), %0d dropped",
+                       requests, contended_cycles, placed, exact_fits, placed_after_drop, dropped);
+    endfunction
+  endclass
+
   class mtm_ref_model;
     // register copy
     logic [NumPorts-1:0] ingress_en;
@@ -1626,6 +1731,7 @@ package mtm_tb_pkg;
     int stream_len[NumStreams];
     word_t pool_cfg;
     mtm_pool_model pool;
+    mtm_sched_model sched;
 
     // frame accounting since reset or the last counter clear
     bit discard_pending[NumPorts];
@@ -1636,6 +1742,8 @@ package mtm_tb_pkg;
     int expected_from[NumPorts];
     int errored_sched_out[NumPorts];
     int frames_out[NumPorts];
+    int sched_drops[NumPorts];
+    int sched_open[NumPorts];
 
     mtm_expect by_id[int unsigned];
     mtm_expect flows[2*NumPorts*NumPorts][$];
@@ -1680,6 +1788,7 @@ package mtm_tb_pkg;
 
     function new();
       pool = new();
+      sched = new();
       reset_registers();
       clear_accounting();
     endfunction
@@ -1704,6 +1813,8 @@ package mtm_tb_pkg;
         expected_from[p] = 0;
         errored_sched_out[p] = 0;
         frames_out[p] = 0;
+        sched_drops[p] = 0;
+        sched_open[p] = 0;
       end
       by_id.delete();
       foreach (flows[k]) flows[k].delete();
@@ -1926,6 +2037,7 @@ package mtm_tb_pkg;
                      ));
       parked.delete();
       pool.reset();
+      sched.reset();
       reset_registers();
       clear_accounting();
       foreach (discard_pending[p]) discard_pending[p] = 1;
@@ -1938,6 +2050,46 @@ package mtm_tb_pkg;
 
     function int flow_key(int src, int dst, bit cls);
       return (src * NumPorts + dst) * 2 + int'(cls);
+    endfunction
+
+    // at the first beat, so that the requests of one cycle are taken in ascending port order
+    function void sched_request(mtm_ingress_obs obs);
+      bit cls;
+      int q;
+      obs.sched_state = SchedUnknown;
+      obs.sched_seq = -1;
+      cls = obs.user.cls;
+      if (discard_pending[obs.src] || !obs.enabled || !cls || !obs.stream_en) return;
+      if ($countones(obs.user.dest) != 1) return;
+      for (int i = 0; i < NumPorts; i++) if (obs.user.dest[i]) q = i;
+      obs.sched_state = sched.reserve(obs.src, q, obs.stream_len, obs.first_cycle, obs.sched_seq);
+    endfunction
+
+    // Every scheduled frame placed in queue q since its last freeze must have left by now. One
+    // that did not is reported here and not again at the end.
+    function void sched_freeze(int q);
+      int key;
+      if (egress_en[q])
+        mtm_log::error($sformatf("scheduled queue %0d frozen while egress %0d is enabled", q, q));
+      foreach (all[i]) begin
+        mtm_expect e = all[i];
+        if (!e.cls || e.dst != q || e.delivered || e.missing || e.sched_state == SchedDropped)
+          continue;
+        if (!e.may_drop && !e.may_skip)
+          mtm_log::error($sformatf("%0s was not sent before its queue was frozen again",
+                                   e.describe()));
+        e.missing  = 1;
+        e.may_drop = 1;
+        pending--;
+        key = flow_key(e.src, e.dst, e.cls);
+        foreach (flows[key][k]) begin
+          if (flows[key][k] == e) begin
+            flows[key].delete(k);
+            break;
+          end
+        end
+      end
+      sched.freeze(q);
     endfunction
 
     function void predict(mtm_ingress_obs obs);
@@ -1985,6 +2137,7 @@ package mtm_tb_pkg;
         ing_count[p][CntBadStream]++;
         return;
       end
+      if (cls) sched.last_end[p] = obs.last_cycle;
 
       e = new();
       e.src = p;
@@ -2022,7 +2175,18 @@ package mtm_tb_pkg;
 
       // scheduled: forwarded, errored when anything went wrong
       limit_words = (obs.stream_len + WordBytes - 1) / WordBytes;
-      e.may_drop  = !no_loss;
+      e.may_drop = !no_loss;
+      e.sched_state = obs.sched_state;
+      e.sched_seq = obs.sched_seq;
+      e.sched_words = mtm_sched_model::words_of(obs.stream_len);
+      case (e.sched_state)
+        SchedPlaced: e.may_drop = 0;
+        SchedDropped: begin
+          e.may_drop = 1;
+          sched_drops[p]++;
+        end
+        default: sched_open[p]++;
+      endcase
       if (beats > limit_words) begin
         ing_count[p][CntTruncated]++;
         e.ingress_error = 1;
@@ -2062,10 +2226,13 @@ package mtm_tb_pkg;
         e.may_skip = 0;
       end
       by_id[e.id] = e;
-      flows[flow_key(e.src, e.dst, e.cls)].push_back(e);
       all.push_back(e);
       expected_from[e.src]++;
-      pending++;
+      // a frame that its frozen queue drops is not awaited
+      if (e.sched_state != SchedDropped) begin
+        flows[flow_key(e.src, e.dst, e.cls)].push_back(e);
+        pending++;
+      end
 
       // egress frames seen before their ingress ended
       for (int i = 0; i < parked.size(); i++) begin
@@ -2133,6 +2300,20 @@ package mtm_tb_pkg;
       if (frame.port != e.dst) begin
         mtm_log::error($sformatf("%0s left on port %0d", e.describe(), frame.port));
         return;
+      end
+
+      // reservation order of a frozen queue
+      if (e.sched_state == SchedDropped) begin
+        mtm_log::error($sformatf("%0s was sent, its queue had no room for its %0d words at reservation",
+                                 e.describe(), e.sched_words));
+        e.delivered = 1;
+        return;
+      end
+      if (e.sched_seq >= 0) begin
+        if (e.sched_seq <= sched.last_seq[e.dst])
+          mtm_log::error($sformatf("%0s left as reservation %0d of its queue after reservation %0d",
+                                   e.describe(), e.sched_seq, sched.last_seq[e.dst]));
+        else sched.last_seq[e.dst] = e.sched_seq;
       end
 
       // flow order: everything ahead of this frame is now missing
@@ -2402,7 +2583,7 @@ package mtm_tb_pkg;
         // resource drops
         resource = ing_read[p][CntStagingFull] + ing_read[p][CntBeFull] + ing_read[p][CntPoolFull];
         if (no_loss && (resource - skipped[p] - (be_full_allowed ? ing_read[p][CntBeFull] : 0) != 0 ||
-                        ing_read[p][CntSchedFull] != 0))
+                        ing_read[p][CntSchedFull] != sched_drops[p]))
           mtm_log::error($sformatf(
                          "ingress %0d dropped frames for lack of room (staging %0d be %0d pool %0d sched %0d)",
                          p,
@@ -2438,6 +2619,10 @@ package mtm_tb_pkg;
         if (no_loss && !mc_loss_allowed && ing_read[p][CntRingDrop] > ring_lend[p])
           mtm_log::error($sformatf("ingress %0d dropped %0d multicast frames (ring_drop), %0d of them met a lent segment at most",
                                    p, ing_read[p][CntRingDrop], ring_lend[p]));
+        // exact where every scheduled request of the port went to a frozen queue
+        if (sched_open[p] == 0 && ing_read[p][CntSchedFull] != sched_drops[p])
+          mtm_log::error($sformatf("ingress %0d sched_full is %0d, its frozen queues dropped %0d of its frames",
+                                   p, ing_read[p][CntSchedFull], sched_drops[p]));
         if (ing_read[p][CntSchedFull] < missing_sched[p] ||
             ing_read[p][CntSchedFull] > missing_sched[p] + missing_sched_err_src[p])
           mtm_log::error($sformatf(
@@ -2693,6 +2878,7 @@ package mtm_tb_pkg;
               ingress_obs[p].enabled = model.ingress_en[p];
               ingress_obs[p].stream_en = model.stream_en[s_tuser[p].stream];
               ingress_obs[p].stream_len = model.stream_len[s_tuser[p].stream];
+              model.sched_request(ingress_obs[p]);
             end
             if (ingress_obs[p].words.size() == 1) ingress_obs[p].second_cycle = now;
             ingress_obs[p].words.push_back(s_tdata[p]);
@@ -2718,6 +2904,9 @@ package mtm_tb_pkg;
 
           // egress monitor
           if (m_tvalid[p] && m_tready[p]) last_activity = now;
+          if (m_tvalid[p] && model.sched.frozen[p])
+            mtm_log::error($sformatf("egress %0d presents a beat while EGRESS_EN holds its frozen queue",
+                                     p));
           frame =
               egress[p].sample(now, m_tvalid[p], m_tdata[p], m_tkeep[p], m_tlast[p], m_tuser[p]);
           if (frame != null) model.deliver(frame);
@@ -2788,6 +2977,8 @@ package mtm_tb_pkg;
         if (txn.write && !expect_error) begin
           if (addr == RegIngressEn) model.ingress_en = txn.wdata[NumPorts-1:0];
           else model.egress_en = txn.wdata[NumPorts-1:0];
+          for (int q = 0; q < NumPorts; q++)
+          if (addr == RegEgressEn && txn.wdata[q] && model.sched.frozen[q]) model.sched.thaw(q);
         end
         expect_data = (addr == RegIngressEn) ? word_t'(model.ingress_en) : word_t'(model.egress_en);
       end else if (addr == RegPoolCfg) begin

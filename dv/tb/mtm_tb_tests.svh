@@ -837,6 +837,7 @@
   `include "mtm_tb_regs_tests.svh"
   `include "mtm_tb_pool_tests.svh"
   `include "mtm_tb_ring_tests.svh"
+  `include "mtm_tb_sched_tests.svh"
 
   // test selection
 
@@ -910,6 +911,8 @@
           "ring_broadcast_half", "ring_review5", "ring_retry", "ring_resize", "ring_detour",
           "ring_lend", "ring_readahead", "ring_ack_order":
       test_ring(name);
+      "sched_fit": test_sched_fit();
+      "sched_fit_random": test_sched_fit_random();
       default: test_gate(name);
     endcase
 
