@@ -235,9 +235,6 @@ version it comes from.
   literals and blocks (write requests of the ingress, keep patterns, the
   gate's successor index, SRAM hookups), abbreviated names in the gate and
   sub-unit next-state logic written inside `always_ff`.
-- A scheduled frame that fits its queue is dropped and counted as sched_full
-  when an earlier request of the same cycle for that queue was dropped, so
-  sched_fit and sched_fit_random fail on both builds.
 - `make regress SEEDS=10` has not completed a run, so no failing seed is known
   or excluded.
 - The Murphi models keep two detour records per queue and pool segments of
