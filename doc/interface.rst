@@ -463,7 +463,10 @@ Reservation order
 Frames leave a queue in the order they were reserved. Scheduled reservations
 made in one cycle for one queue are placed in ascending ingress port order.
 Each is checked against the room left by the frames accepted before it in that
-order. A frame that does not fit takes no room from the frames after it.
+order. A frame that does not fit takes no room from the frames after it. The
+room is taken with the release position of the decision cycle. A frame that
+waited behind its port's previous scheduled frame takes its place in the order
+of the cycle in which it is reserved.
 Best-effort reservations pass through one pipeline that takes one request a
 cycle, round-robin over the ports. Frames from one ingress port to one egress
 port in one class therefore leave in their arrival order. The order of
