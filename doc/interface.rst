@@ -869,12 +869,18 @@ closed.
 Underrun
 ^^^^^^^^
 
-If the first beat of a frame is accepted in cycle s, beat k (counted from 0) is
-due by cycle s + ceil(2.048 k). If the egress cannot offer a due beat, that is
-an underrun. The frame's last beat is then marked errored and the underrun is
-counted once for the frame. The frame continues with the missing words when
-they arrive. A MAC that takes beats faster than line rate, or that stalls, never
-causes an underrun by itself.
+If the first beat of a frame is taken in cycle s, beat k (counted from 0) is
+due by cycle s + ceil(2.048 k). When the MAC takes in cycle t a beat j that it
+had held, that is a beat presented (``m_axis_tvalid_o`` high) and not taken in
+cycle t - 1, the due count restarts from that take as at the first beat, and
+every later beat k is due by cycle t + ceil(2.048 (k - j)).
+
+If the egress cannot offer a due beat, that is an underrun. The frame's last
+beat is then marked errored and the underrun is counted once for the frame. The
+frame continues with the missing words when they arrive. A MAC that takes beats
+faster than line rate, or that stalls, never causes an underrun by itself. An
+egress that falls behind line rate while no beat is presented, for example
+behind a scheduled writer slower than line rate, is still caught.
 
 Gate
 ----

@@ -45,6 +45,7 @@ module mtm_egress_out
   rsv_t wire_due_q, wire_due_d;
   logic [PhaseW-1:0] wire_phase_q, wire_phase_d;
   logic m_tvalid_q, m_tvalid_d;
+  logic m_held_q, m_held_d;
   word_t m_tdata_q, m_tdata_d;
   keep_t m_tkeep_q, m_tkeep_d;
   logic m_tlast_q, m_tlast_d;
@@ -58,6 +59,7 @@ module mtm_egress_out
   logic out_free;
   logic tx_start_now;
   logic tx_trim_now;
+  logic wire_restart;
   logic underrun_now;
 
   assign out_free = !m_tvalid_q || m_tready_i;
@@ -67,7 +69,11 @@ module mtm_egress_out
   // back the bytes it did not use.
   assign tx_trim_now = m_tvalid_q && m_tready_i && m_tlast_q && !m_first_q && (start_len_q > m_len_q);
 
-  // underrun in port terms, beat k due by first handshake + ceil(2.048 k)
+  // Beat k is due by t + ceil(2.048 (k - j)) after the take of beat j in cycle t, where j is the
+  // first beat or a beat the MAC held in the cycle before, so a MAC stall never counts as an
+  // underrun.
+  assign m_held_d = m_tvalid_q && !m_tready_i;
+  assign wire_restart = m_tvalid_q && m_tready_i && (m_first_q || m_held_q);
   assign underrun_now = wire_q && !m_tvalid_q && (wire_taken_q < wire_due_q);
   assign out_underrun_d = !first_i && (out_underrun_q || underrun_now);
 
@@ -91,11 +97,13 @@ module mtm_egress_out
         wire_d = 1'b0;
       end
     end
+    if (wire_restart) begin
+      wire_taken_d = m_first_q ? rsv_t'(1) : wire_taken_q + 1'b1;
+      wire_due_d   = wire_taken_d;
+      wire_phase_d = PhaseW'(PaceStep);
+    end
     if (tx_start_now) begin
       wire_d = !m_tlast_q;
-      wire_taken_d = rsv_t'(1);
-      wire_due_d = rsv_t'(1);
-      wire_phase_d = PhaseW'(PaceStep);
     end
   end
 
@@ -143,6 +151,7 @@ module mtm_egress_out
       wire_due_q <= '0;
       wire_phase_q <= '0;
       m_tvalid_q <= 1'b0;
+      m_held_q <= 1'b0;
       m_tdata_q <= '0;
       m_tkeep_q <= '0;
       m_tlast_q <= 1'b0;
@@ -159,6 +168,7 @@ module mtm_egress_out
       wire_due_q <= wire_due_d;
       wire_phase_q <= wire_phase_d;
       m_tvalid_q <= m_tvalid_d;
+      m_held_q <= m_held_d;
       m_tdata_q <= m_tdata_d;
       m_tkeep_q <= m_tkeep_d;
       m_tlast_q <= m_tlast_d;
@@ -203,5 +213,8 @@ module mtm_egress_out
                     m_tvalid_o ? {m_tdata_o, m_tkeep_o, m_tlast_o, m_tuser_o} : '0)
   `MTM_ASSERT(a_tx_start_first, tx_start_o.valid |-> m_tvalid_o && m_tready_i)
   `MTM_ASSERT(a_tx_trim_last, tx_start_o.trim |-> m_tlast_o && !tx_start_o.valid)
+
+  // nothing is due just after a restart
+  `MTM_ASSERT(a_restart_not_due, wire_restart |=> !underrun_o ##1 !underrun_o)
 
 endmodule

@@ -4,7 +4,7 @@ module tb_mtm_egress;
   localparam int unsigned Port = 0;
   localparam int VposMask = (1 << VposW) - 1;
   localparam int AgeLimit = (1 << AgeW) - 1;
-  localparam int MaxCycles = 600000;
+  localparam int MaxCycles = 900000;
   localparam int ReopenLatency = 8;
   localparam int RandomFrames = 120;
   localparam int PoolWords = PoolSegBanks * BankWords;
@@ -141,6 +141,18 @@ module tb_mtm_egress;
   bit sched_gate_open;
   bit mac_fast;
   bit mac_hold;
+  bit mac_held_prev;
+
+  // scripted mac, holds beat stall_beat[i] of stall_frame for stall_len[i] cycles
+  frame_c stall_frame;
+  int stall_beat[2];
+  int stall_len[2];
+  int stall_from[2];
+
+  // random mac, ready in ready_percent of the cycles and now and then held for up to 70 cycles
+  bit mac_random;
+  int mac_ready_percent;
+  int mac_hold_left;
   bit fits_random;
   bit fits_now;
   bit never_fits_now;
@@ -149,6 +161,7 @@ module tb_mtm_egress;
   // port-terms underrun model and query history
   bit wire_busy;
   int wire_start;
+  int wire_base;
   int wire_taken;
   bit wire_underrun;
   int model_underrun;
@@ -852,6 +865,21 @@ module tb_mtm_egress;
       mac_credit = 1'b1;
     end
     m_tready = !mac_hold && (mac_fast || mac_credit);
+    if (mac_random) begin
+      if (mac_hold_left == 0 && $urandom_range(63) == 0) mac_hold_left = $urandom_range(70, 1);
+      m_tready = (mac_hold_left == 0) && ($urandom_range(99) < mac_ready_percent);
+      if (mac_hold_left > 0) mac_hold_left--;
+    end
+    if (stall_frame != null && m_tvalid && expected.size() != 0 && expected[0] == stall_frame) begin
+      int k;
+      k = in_frame ? beat_index : 0;
+      for (int i = 0; i < 2; i++) begin
+        if (k == stall_beat[i]) begin
+          if (stall_from[i] < 0) stall_from[i] = c;
+          if (c - stall_from[i] < stall_len[i]) m_tready = 1'b0;
+        end
+      end
+    end
     // be_fits of cycle c judges the best-effort gate of the first-beat cycle c + 1
     // the query register still holds the length of the frame asked in the previous cycle
     never_fits_now = be_never_fits ||
@@ -936,7 +964,8 @@ module tb_mtm_egress;
       end
       // sampled before check_beat, which closes a one-beat frame in this same cycle
       be_first_prev = in_frame_first();
-      if (wire_busy && !m_tvalid && wire_taken < (125 * (cycle - wire_start)) / 256 + 1) begin
+      if (wire_busy && !m_tvalid &&
+          wire_taken < wire_base + (125 * (cycle - wire_start)) / 256 + 1) begin
         wire_underrun = 1'b1;
       end
       // idle only once the last beat of a best-effort frame is loaded
@@ -946,6 +975,7 @@ module tb_mtm_egress;
                expected[0].id);
       end
       if (m_tvalid && m_tready) check_beat();
+      mac_held_prev = m_tvalid && !m_tready;
       query_prev2 = query_prev;
       query_prev  = gate_query.valid;
       fits_prev   = gate_status.be_fits && !gate_status.be_never_fits && enable;
@@ -1066,12 +1096,18 @@ module tb_mtm_egress;
     if (m_tlast != last) $fatal(1, "frame %0d beat %0d: tlast %0b", f.id, beat_index, m_tlast);
     if (m_tkeep != keep) $fatal(1, "frame %0d beat %0d: tkeep %b", f.id, beat_index, m_tkeep);
     if (int'(m_tuser.itime) != f.itime) $fatal(1, "frame %0d: itime %0d", f.id, m_tuser.itime);
+    // beat k is due by t + ceil(2.048 (k - j)) from the take in cycle t of the first beat or of
+    // a beat j held in the cycle before
     if (beat_index == 1) begin
       wire_start = cycle;
+      wire_base = 0;
       wire_taken = 0;
       wire_underrun = 1'b0;
       wire_busy = 1'b1;
       last_tx_start = cycle;
+    end else if (mac_held_prev) begin
+      wire_start = cycle;
+      wire_base  = beat_index - 1;
     end
     wire_taken++;
     if (last) begin
@@ -1393,6 +1429,124 @@ module tb_mtm_egress;
     mac_fast = 1'b0;
     if (count_underrun != underruns + 2)
       $fatal(1, "slow writers counted %0d underruns", count_underrun - underruns);
+  endtask
+
+  // A fast MAC holds beat first of frame f for first_len cycles and, when second is not negative,
+  // beat second for one cycle. The take of a held beat restarts the due count, so the frame must
+  // leave clean, and the port-terms model checks the errored mark against the take cycles.
+  localparam int StallBeat = 21;
+  localparam int StallFirst = 30;
+
+  task automatic stall_case(frame_c f, int mode, int at, int first, int first_len, int second);
+    int underruns;
+    underruns = count_underrun;
+    stall_frame = f;
+    stall_beat = '{first, second};
+    stall_len = '{first_len, 1};
+    stall_from = '{-1, -1};
+    mac_fast = 1'b1;
+    expect_frame(f, mode, at);
+    drain();
+    mac_fast = 1'b0;
+    stall_frame = null;
+    if (stall_from[0] < 0 || (second >= 0 && stall_from[1] < 0)) begin
+      $fatal(1, "frame %0d: beat %0d or %0d never held", f.id, first, second);
+    end
+    if (f.port_underrun || count_underrun != underruns) begin
+      $fatal(1, "frame %0d: underrun after beat %0d held %0d cycles and beat %0d once", f.id,
+             first, first_len, second);
+    end
+  endtask
+
+  // stored unicast and cut-through scheduled frames, beat 21 held over two rotations of lengths
+  task automatic test_stall();
+    for (int len = StallFirst; len < StallFirst + 2 * int'(NumPorts); len++) begin
+      frame_c f;
+      int c0;
+      f = plan_be(cycle + 2, 1200);
+      stall_case(f, StartNotBefore, f.last_write + 1, StallBeat, len, -1);
+      c0 = cycle + 3;
+      f  = plan_sched(c0, 1200, 1522, (len * 37) % 125, 0, 1'b0, 0, 0);
+      stall_case(f, StartExact, c0 + int'(CtLatency), StallBeat, len, -1);
+    end
+    $display("MAC stall: %0d unicast and %0d scheduled frames held %0d to %0d cycles", 2 * NumPorts,
+             2 * NumPorts, StallFirst, StallFirst + 2 * NumPorts - 1);
+  endtask
+
+  // A ring frame stored whole has beat 21 held over two rotations of lengths. A shorter frame then
+  // also has one beat around the last buffered one held once more, which restarts the due count
+  // while the reader waits for its bank to come round.
+  task automatic test_ring_stall();
+    for (int len = StallFirst; len < StallFirst + 2 * int'(NumPorts); len++) begin
+      frame_c f;
+      f = plan_ring(cycle + 2, 1200, 5, 1'b0);
+      stall_case(f, StartAny, 0, StallBeat, len, -1);
+      for (int m = int'(RingBufWords) - 1; m <= int'(RingBufWords) + 1; m++) begin
+        f = plan_ring(cycle + 2, 300, 5, 1'b0);
+        stall_case(f, StartAny, 0, StallBeat, len, StallBeat + m);
+      end
+    end
+    $display("MAC stall, %0d ring banks: %0d ring frames held %0d to %0d cycles", ring_r(),
+             8 * NumPorts, StallFirst, StallFirst + 2 * NumPorts - 1);
+  endtask
+
+  // ring and unicast frames stored whole, and cut-through scheduled frames from a line-rate
+  // writer, behind a MAC that takes and holds beats at random
+  task automatic test_ring_random_mac(int frames);
+    int underruns;
+    underruns = count_underrun;
+    mac_random = 1'b1;
+    for (int i = 0; i < frames; i++) begin
+      frame_c f;
+      int len;
+      int c0;
+      len = 64 + int'($urandom_range(MaxFrameBytes - 64));
+      mac_ready_percent = 20 * int'($urandom_range(5, 1));
+      case ($urandom_range(3))
+        0: begin
+          f = plan_be(cycle + 2, len);
+          expect_frame(f, StartAny, 0);
+        end
+        1: begin
+          c0 = cycle + 3;
+          f  = plan_sched(c0, len, 1522, int'($urandom_range(124)), 0, 1'b0, 0, 0);
+          expect_frame(f, StartExact, c0 + int'(CtLatency));
+        end
+        default: begin
+          f = plan_ring(cycle + 2, len, 5, 1'b0);
+          expect_frame(f, StartAny, 0);
+        end
+      endcase
+      drain();
+    end
+    mac_random = 1'b0;
+    mac_hold_left = 0;
+    if (count_underrun != underruns) begin
+      $fatal(1, "random MAC: %0d underruns", count_underrun - underruns);
+    end
+    $display("random MAC, %0d ring banks: %0d frames", ring_r(), frames);
+  endtask
+
+  // A ring frame fills the buffer behind a closed gate, which opens at every phase of the
+  // rotation, and a fast MAC holds one beat around the last buffered one once.
+  task automatic test_ring_start_stall();
+    for (int i = 0; i < 2 * int'(NumPorts); i++) begin
+      for (int b = int'(RingBufWords) - 2; b <= int'(RingBufWords); b++) begin
+        frame_c f;
+        int read;
+        f = plan_ring(cycle + 2, 300, 5, 1'b0);
+        be_open_from = cycle + 80 + i;
+        stall_case(f, StartAny, 0, b, 1, -1);
+        read = ring_read_by(f.first_valid - 3);
+        if (f.first_valid < be_open_from || read < int'(RingBufWords)) begin
+          $fatal(1, "frame %0d: started in cycle %0d with %0d words read", f.id, f.first_valid,
+                 read);
+        end
+      end
+    end
+    be_open_from = 0;
+    $display("MAC stall, %0d ring banks: %0d ring frames started from a full buffer", ring_r(),
+             6 * NumPorts);
   endtask
 
   // best effort goes first only when its first fitting query came before the scheduled gate opened
@@ -2044,6 +2198,7 @@ module tb_mtm_egress;
     test_put_back();
     test_fast_mac();
     test_slow_underrun();
+    test_stall();
     test_query();
     test_reopen_race();
     test_pool_follow();
@@ -2064,6 +2219,9 @@ module tb_mtm_egress;
       test_ring_pool();
       test_ring_random(120);
       test_ring_stream(150);
+      test_ring_stall();
+      test_ring_start_stall();
+      test_ring_random_mac(60);
     end
     if (count_ring_clear != count_ring_frames || ring_list.size() != 0) begin
       $fatal(1, "%0d ring frames, %0d cleared", count_ring_frames, count_ring_clear);
