@@ -813,7 +813,8 @@ Each egress holds the data words it has read in a buffer of 16 words, in front
 of the beat it presents at its port. A data word counts in the buffer from the
 cycle its read is issued. The egress issues a data read, for a frame of either
 class and for a ring frame alike, only while the buffer holds fewer than 16
-words. While the MAC holds ``m_axis_tready_i`` low, the egress therefore reads
+words. For ring reads, a word leaves the buffer in the cycle it moves to the
+output register. While the MAC holds ``m_axis_tready_i`` low, the egress therefore reads
 at most 17 data words beyond the last beat the MAC has taken: the presented
 beat and 16 buffered words, counted over the frame being read and the frame
 before it. Header words and reference words are not counted. It may reach this
@@ -870,17 +871,24 @@ Underrun
 ^^^^^^^^
 
 If the first beat of a frame is taken in cycle s, beat k (counted from 0) is
-due by cycle s + ceil(2.048 k). When the MAC takes in cycle t a beat j that it
-had held, that is a beat presented (``m_axis_tvalid_o`` high) and not taken in
-cycle t - 1, the due count restarts from that take as at the first beat, and
-every later beat k is due by cycle t + ceil(2.048 (k - j)).
+due by cycle s + ceil(2.048 k). When the MAC takes in cycle t a beat j that was
+presented (``m_axis_tvalid_o`` high) and not taken in both cycles t - 2 and
+t - 1, the due count restarts from that take, and every later beat k is due by
+cycle t + ceil(2.048 (k - j)). Every other take, including the take of a beat
+held for one cycle only, leaves the due cycles as they are.
 
 If the egress cannot offer a due beat, that is an underrun. The frame's last
 beat is then marked errored and the underrun is counted once for the frame. The
-frame continues with the missing words when they arrive. A MAC that takes beats
-faster than line rate, or that stalls, never causes an underrun by itself. An
-egress that falls behind line rate while no beat is presented, for example
-behind a scheduled writer slower than line rate, is still caught.
+frame continues with the missing words when they arrive.
+
+A MAC that takes beats faster than line rate, or that stalls, never causes an
+underrun by itself. A beat held for two cycles was presented at least two
+cycles before its take, so the restart removes no lead that a line-rate writer
+needs. An egress that falls behind line rate, for example behind a scheduled
+writer slower than line rate, is caught whatever the pattern of
+``m_axis_tready_i``, as long as the MAC holds no beat for two cycles or more.
+A MAC that holds every beat that long takes at most one beat in three cycles,
+which is slower than line rate.
 
 Gate
 ----

@@ -29,6 +29,8 @@ module mtm_egress_out
 
   localparam int unsigned PaceStep = 125;
   localparam int unsigned PhaseW = 8;
+  localparam int unsigned RestartHold = 2;
+  localparam int unsigned HoldW = $clog2(RestartHold + 1);
 
   function automatic keep_t last_keep(logic [1:0] tail_bytes);
     unique case (tail_bytes)
@@ -45,7 +47,7 @@ module mtm_egress_out
   rsv_t wire_due_q, wire_due_d;
   logic [PhaseW-1:0] wire_phase_q, wire_phase_d;
   logic m_tvalid_q, m_tvalid_d;
-  logic m_held_q, m_held_d;
+  logic [HoldW-1:0] m_hold_q, m_hold_d;
   word_t m_tdata_q, m_tdata_d;
   keep_t m_tkeep_q, m_tkeep_d;
   logic m_tlast_q, m_tlast_d;
@@ -59,6 +61,7 @@ module mtm_egress_out
   logic out_free;
   logic tx_start_now;
   logic tx_trim_now;
+  logic m_held;
   logic wire_restart;
   logic underrun_now;
 
@@ -70,10 +73,12 @@ module mtm_egress_out
   assign tx_trim_now = m_tvalid_q && m_tready_i && m_tlast_q && !m_first_q && (start_len_q > m_len_q);
 
   // Beat k is due by t + ceil(2.048 (k - j)) after the take of beat j in cycle t, where j is the
-  // first beat or a beat the MAC held in the cycle before, so a MAC stall never counts as an
-  // underrun.
-  assign m_held_d = m_tvalid_q && !m_tready_i;
-  assign wire_restart = m_tvalid_q && m_tready_i && (m_first_q || m_held_q);
+  // first beat or a beat the MAC held in both cycles before. A one-cycle hold leaves the due count
+  // running, because a MAC that holds beats one cycle at a time would otherwise hide an egress that
+  // falls behind line rate.
+  assign m_held = m_tvalid_q && !m_tready_i;
+  assign m_hold_d = !m_held ? '0 : (m_hold_q == HoldW'(RestartHold)) ? m_hold_q : m_hold_q + 1'b1;
+  assign wire_restart = m_tvalid_q && m_tready_i && (m_first_q || (m_hold_q == HoldW'(RestartHold)));
   assign underrun_now = wire_q && !m_tvalid_q && (wire_taken_q < wire_due_q);
   assign out_underrun_d = !first_i && (out_underrun_q || underrun_now);
 
@@ -151,7 +156,7 @@ module mtm_egress_out
       wire_due_q <= '0;
       wire_phase_q <= '0;
       m_tvalid_q <= 1'b0;
-      m_held_q <= 1'b0;
+      m_hold_q <= '0;
       m_tdata_q <= '0;
       m_tkeep_q <= '0;
       m_tlast_q <= 1'b0;
@@ -168,7 +173,7 @@ module mtm_egress_out
       wire_due_q <= wire_due_d;
       wire_phase_q <= wire_phase_d;
       m_tvalid_q <= m_tvalid_d;
-      m_held_q <= m_held_d;
+      m_hold_q <= m_hold_d;
       m_tdata_q <= m_tdata_d;
       m_tkeep_q <= m_tkeep_d;
       m_tlast_q <= m_tlast_d;
@@ -213,6 +218,10 @@ module mtm_egress_out
                     m_tvalid_o ? {m_tdata_o, m_tkeep_o, m_tlast_o, m_tuser_o} : '0)
   `MTM_ASSERT(a_tx_start_first, tx_start_o.valid |-> m_tvalid_o && m_tready_i)
   `MTM_ASSERT(a_tx_trim_last, tx_start_o.trim |-> m_tlast_o && !tx_start_o.valid)
+
+  // restart at the take of a beat held in both cycles before, and at no other take after the first
+  `MTM_ASSERT(a_restart_two_holds, m_tvalid_o && m_tready_i && !m_first_q |-> wire_restart == ($past
+                                   (m_held) && $past(m_held, 2)))
 
   // nothing is due just after a restart
   `MTM_ASSERT(a_restart_not_due, wire_restart |=> !underrun_o ##1 !underrun_o)

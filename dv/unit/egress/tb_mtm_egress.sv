@@ -141,7 +141,16 @@ module tb_mtm_egress;
   bit sched_gate_open;
   bit mac_fast;
   bit mac_hold;
-  bit mac_held_prev;
+  int mac_held_cycles;
+
+  // patterned mac, ready on even cycles, two cycles in three, or at line rate from the first take
+  typedef enum int {
+    MacFree,
+    MacEven,
+    MacThird,
+    MacPaced
+  } mac_pattern_e;
+  mac_pattern_e mac_pattern;
 
   // scripted mac, holds beat stall_beat[i] of stall_frame for stall_len[i] cycles
   frame_c stall_frame;
@@ -788,6 +797,13 @@ module tb_mtm_egress;
   endfunction
 
   // writes landed at the end of the previous cycle, then the reserve view of this cycle
+  // true when d is floor(2.048 k) for some beat k
+  function automatic bit paced_slot(int d);
+    int k;
+    k = (125 * d + 255) / 256;
+    return (256 * k) / 125 == d;
+  endfunction
+
   task automatic tick();
     int c;
     c = cycle;
@@ -870,6 +886,12 @@ module tb_mtm_egress;
       m_tready = (mac_hold_left == 0) && ($urandom_range(99) < mac_ready_percent);
       if (mac_hold_left > 0) mac_hold_left--;
     end
+    case (mac_pattern)
+      MacEven: m_tready = (c % 2 == 0);
+      MacThird: m_tready = (c % 3 != 0);
+      MacPaced: m_tready = !in_frame || (beat_index == 0) || paced_slot(c - last_tx_start);
+      default: ;
+    endcase
     if (stall_frame != null && m_tvalid && expected.size() != 0 && expected[0] == stall_frame) begin
       int k;
       k = in_frame ? beat_index : 0;
@@ -905,6 +927,7 @@ module tb_mtm_egress;
     mac_acc = 0;
     mac_credit = 1'b0;
     m_tready = 1'b0;
+    mac_pattern = MacFree;
     enable = 1'b1;
     sched_gate_open = 1'b1;
     be_never_fits = 1'b0;
@@ -975,7 +998,7 @@ module tb_mtm_egress;
                expected[0].id);
       end
       if (m_tvalid && m_tready) check_beat();
-      mac_held_prev = m_tvalid && !m_tready;
+      mac_held_cycles = (m_tvalid && !m_tready) ? mac_held_cycles + 1 : 0;
       query_prev2 = query_prev;
       query_prev  = gate_query.valid;
       fits_prev   = gate_status.be_fits && !gate_status.be_never_fits && enable;
@@ -1097,7 +1120,7 @@ module tb_mtm_egress;
     if (m_tkeep != keep) $fatal(1, "frame %0d beat %0d: tkeep %b", f.id, beat_index, m_tkeep);
     if (int'(m_tuser.itime) != f.itime) $fatal(1, "frame %0d: itime %0d", f.id, m_tuser.itime);
     // beat k is due by t + ceil(2.048 (k - j)) from the take in cycle t of the first beat or of
-    // a beat j held in the cycle before
+    // a beat j held in both cycles before
     if (beat_index == 1) begin
       wire_start = cycle;
       wire_base = 0;
@@ -1105,7 +1128,7 @@ module tb_mtm_egress;
       wire_underrun = 1'b0;
       wire_busy = 1'b1;
       last_tx_start = cycle;
-    end else if (mac_held_prev) begin
+    end else if (mac_held_cycles >= 2) begin
       wire_start = cycle;
       wire_base  = beat_index - 1;
     end
@@ -1432,17 +1455,19 @@ module tb_mtm_egress;
   endtask
 
   // A fast MAC holds beat first of frame f for first_len cycles and, when second is not negative,
-  // beat second for one cycle. The take of a held beat restarts the due count, so the frame must
-  // leave clean, and the port-terms model checks the errored mark against the take cycles.
+  // beat second for second_len cycles. The take of a beat held two cycles or more restarts the due
+  // count, so the frame must leave clean, and the port-terms model checks the errored mark against
+  // the take cycles.
   localparam int StallBeat = 21;
   localparam int StallFirst = 30;
 
-  task automatic stall_case(frame_c f, int mode, int at, int first, int first_len, int second);
+  task automatic stall_case(frame_c f, int mode, int at, int first, int first_len, int second,
+                            int second_len);
     int underruns;
     underruns = count_underrun;
     stall_frame = f;
     stall_beat = '{first, second};
-    stall_len = '{first_len, 1};
+    stall_len = '{first_len, second_len};
     stall_from = '{-1, -1};
     mac_fast = 1'b1;
     expect_frame(f, mode, at);
@@ -1453,8 +1478,8 @@ module tb_mtm_egress;
       $fatal(1, "frame %0d: beat %0d or %0d never held", f.id, first, second);
     end
     if (f.port_underrun || count_underrun != underruns) begin
-      $fatal(1, "frame %0d: underrun after beat %0d held %0d cycles and beat %0d once", f.id,
-             first, first_len, second);
+      $fatal(1, "frame %0d: underrun after beat %0d held %0d cycles and beat %0d %0d cycles",
+             f.id, first, first_len, second, second_len);
     end
   endtask
 
@@ -1464,30 +1489,85 @@ module tb_mtm_egress;
       frame_c f;
       int c0;
       f = plan_be(cycle + 2, 1200);
-      stall_case(f, StartNotBefore, f.last_write + 1, StallBeat, len, -1);
+      stall_case(f, StartNotBefore, f.last_write + 1, StallBeat, len, -1, 0);
       c0 = cycle + 3;
       f  = plan_sched(c0, 1200, 1522, (len * 37) % 125, 0, 1'b0, 0, 0);
-      stall_case(f, StartExact, c0 + int'(CtLatency), StallBeat, len, -1);
+      stall_case(f, StartExact, c0 + int'(CtLatency), StallBeat, len, -1, 0);
     end
     $display("MAC stall: %0d unicast and %0d scheduled frames held %0d to %0d cycles", 2 * NumPorts,
              2 * NumPorts, StallFirst, StallFirst + 2 * NumPorts - 1);
   endtask
 
+  // A scheduled writer passes the start check, then slows to one word every 3 or every 2.2 cycles.
+  // The MAC takes on even cycles only, drops tready one cycle in three, or paces at line rate. None
+  // of them holds a beat two cycles, so the due count never restarts after the first take and
+  // every frame must leave errored with one underrun counted.
+  task automatic test_slow_patterned_mac();
+    int frames;
+    frames = 0;
+    for (int slow = 0; slow < 2; slow++) begin
+      for (int pattern = int'(MacEven); pattern <= int'(MacPaced); pattern++) begin
+        for (int parity = 0; parity < 2; parity++) begin
+          frame_c f;
+          int c0;
+          int underruns;
+          underruns = count_underrun;
+          c0 = cycle + 3 + parity;
+          f = plan_sched(c0, 1500, 1522, 60, 0, 1'b0, 0, 0);
+          for (int k = 12; k < f.data_write.size(); k++) begin
+            f.data_write[k] = f.data_write[11] +
+                ((slow == 0) ? 3 * (k - 11) : (22 * (k - 11) + 9) / 10);
+          end
+          f.last_write = f.data_write[f.data_write.size()-1];
+          f.rewrite = f.last_write + 1;
+          mac_pattern = mac_pattern_e'(pattern);
+          expect_frame(f, StartExact, c0 + int'(CtLatency));
+          drain();
+          mac_pattern = MacFree;
+          if (!f.port_underrun || count_underrun != underruns + 1) begin
+            $fatal(1, "frame %0d: writer %0s, MAC pattern %0d, %0d underruns", f.id,
+                   (slow == 0) ? "3" : "2.2", pattern, count_underrun - underruns);
+          end
+          frames++;
+        end
+      end
+    end
+    $display("slow writer behind a patterned MAC: %0d frames errored", frames);
+  endtask
+
+  // A line-rate scheduled writer and a fast MAC that holds one beat exactly two cycles, which
+  // restarts the due count at its take.
+  task automatic test_two_cycle_hold();
+    int frames;
+    frames = 0;
+    for (int j = 2; j < 40; j += 3) begin
+      frame_c f;
+      int c0;
+      c0 = cycle + 3;
+      f  = plan_sched(c0, 600, 1522, (j * 41) % 125, 0, 1'b0, 0, 0);
+      stall_case(f, StartExact, c0 + int'(CtLatency), j, 2, -1, 0);
+      frames++;
+    end
+    $display("two-cycle hold behind a line-rate writer: %0d scheduled frames", frames);
+  endtask
+
   // A ring frame stored whole has beat 21 held over two rotations of lengths. A shorter frame then
-  // also has one beat around the last buffered one held once more, which restarts the due count
-  // while the reader waits for its bank to come round.
+  // also has one beat around the last buffered one held for one or two cycles more, while the
+  // reader waits for its bank to come round.
   task automatic test_ring_stall();
     for (int len = StallFirst; len < StallFirst + 2 * int'(NumPorts); len++) begin
       frame_c f;
       f = plan_ring(cycle + 2, 1200, 5, 1'b0);
-      stall_case(f, StartAny, 0, StallBeat, len, -1);
+      stall_case(f, StartAny, 0, StallBeat, len, -1, 0);
       for (int m = int'(RingBufWords) - 1; m <= int'(RingBufWords) + 1; m++) begin
-        f = plan_ring(cycle + 2, 300, 5, 1'b0);
-        stall_case(f, StartAny, 0, StallBeat, len, StallBeat + m);
+        for (int hold = 1; hold <= 2; hold++) begin
+          f = plan_ring(cycle + 2, 300, 5, 1'b0);
+          stall_case(f, StartAny, 0, StallBeat, len, StallBeat + m, hold);
+        end
       end
     end
     $display("MAC stall, %0d ring banks: %0d ring frames held %0d to %0d cycles", ring_r(),
-             8 * NumPorts, StallFirst, StallFirst + 2 * NumPorts - 1);
+             14 * NumPorts, StallFirst, StallFirst + 2 * NumPorts - 1);
   endtask
 
   // ring and unicast frames stored whole, and cut-through scheduled frames from a line-rate
@@ -1528,25 +1608,27 @@ module tb_mtm_egress;
   endtask
 
   // A ring frame fills the buffer behind a closed gate, which opens at every phase of the
-  // rotation, and a fast MAC holds one beat around the last buffered one once.
+  // rotation, and a fast MAC holds one beat around the last buffered one for one or two cycles.
   task automatic test_ring_start_stall();
     for (int i = 0; i < 2 * int'(NumPorts); i++) begin
       for (int b = int'(RingBufWords) - 2; b <= int'(RingBufWords); b++) begin
-        frame_c f;
-        int read;
-        f = plan_ring(cycle + 2, 300, 5, 1'b0);
-        be_open_from = cycle + 80 + i;
-        stall_case(f, StartAny, 0, b, 1, -1);
-        read = ring_read_by(f.first_valid - 3);
-        if (f.first_valid < be_open_from || read < int'(RingBufWords)) begin
-          $fatal(1, "frame %0d: started in cycle %0d with %0d words read", f.id, f.first_valid,
-                 read);
+        for (int hold = 1; hold <= 2; hold++) begin
+          frame_c f;
+          int read;
+          f = plan_ring(cycle + 2, 300, 5, 1'b0);
+          be_open_from = cycle + 80 + i;
+          stall_case(f, StartAny, 0, b, hold, -1, 0);
+          read = ring_read_by(f.first_valid - 3);
+          if (f.first_valid < be_open_from || read < int'(RingBufWords)) begin
+            $fatal(1, "frame %0d: started in cycle %0d with %0d words read", f.id, f.first_valid,
+                   read);
+          end
         end
       end
     end
     be_open_from = 0;
     $display("MAC stall, %0d ring banks: %0d ring frames started from a full buffer", ring_r(),
-             6 * NumPorts);
+             12 * NumPorts);
   endtask
 
   // best effort goes first only when its first fitting query came before the scheduled gate opened
@@ -2199,6 +2281,8 @@ module tb_mtm_egress;
     test_fast_mac();
     test_slow_underrun();
     test_stall();
+    test_slow_patterned_mac();
+    test_two_cycle_hold();
     test_query();
     test_reopen_race();
     test_pool_follow();
