@@ -282,6 +282,25 @@ Top-level tests
      - design review case 5: two broadcast sources and long unicast frames to
        one destination, no staging_full and every port reserving in each
        window of 7,500 cycles
+   * - ``stall_cases``
+     - a 1,200-byte multicast frame from port 0 to ports 1 and 2, stored
+       whole, to MACs that take a beat in every cycle. The MAC of port 1
+       holds beat 21 for 42 cycles at R = N and beat 20 for 37 cycles at
+       R = N/2. Both copies arrive intact, with no beat after its due cycle
+       of Underrun, no errored mark and no underrun count, large and small
+       builds.
+   * - ``stall_ring``, ``stall_unicast``, ``stall_sched``
+     - the stall of ``stall_cases`` swept over 2N consecutive lengths from 30
+       cycles at both ring sizes, once at the beat of the cases and once at
+       eight other beats on other ports, for ring frames, stored unicast
+       frames and scheduled frames cut through from a line-rate writer with
+       the gate open
+   * - ``underrun_rule``
+     - the model's due count against hand-worked traces (a held beat, a held
+       first beat, a late beat then held), cut-through and ring frames to a
+       MAC faster than line rate without a late beat, and scheduled frames
+       whose writer falls 5% behind line rate from beat 20 or pauses for 80
+       cycles, each sent errored with one underrun count
 
 Registers and counters
 ----------------------
@@ -358,7 +377,8 @@ its behaviour.
    * - too_long
      - the gate tests
    * - underrun, ct_errored, ct_skipped
-     - ``counters``, ``counters_cases``
+     - ``counters``, ``counters_cases``, underrun also ``stall_cases``, the
+       stall sweeps and ``underrun_rule``
    * - mc_drop
      - ``counters_ring``, ``ring_dest_drop``
 

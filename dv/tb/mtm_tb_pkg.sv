@@ -132,6 +132,8 @@ package mtm_tb_pkg;
     int gap_ps = 0;
     int stall_beat = -1;
     int stall_cycles = 0;
+    int slow_beat = -1;
+    int slow_word_ps = WordPs;
 
     // source port and identifier are placed in bytes 0 to 5
     function new(int src, portmap_t dest, bit cls, int stream, int length);
@@ -149,6 +151,11 @@ package mtm_tb_pkg;
 
     function int beats();
       return (data.size() + WordBytes - 1) / WordBytes;
+    endfunction
+
+    // time of one beat at the ingress, slower from slow_beat on when it is set
+    function int beat_ps(int index);
+      return (slow_beat >= 0 && index >= slow_beat) ? slow_word_ps : word_ps;
     endfunction
 
     function int length();
@@ -383,8 +390,8 @@ package mtm_tb_pkg;
       end
 
       // beat or idle
-      if (current != null && (credit >= current.word_ps || force_beat)) begin
-        if (credit < current.word_ps) credit = current.word_ps;
+      if (current != null && (credit >= current.beat_ps(beat_index) || force_beat)) begin
+        if (credit < current.beat_ps(beat_index)) credit = current.beat_ps(beat_index);
         valid = 1;
         current.beat(beat_index, data, keep, last);
         user = ing_user_t'($urandom);
@@ -394,7 +401,7 @@ package mtm_tb_pkg;
           user.stream = stream_t'(current.stream);
         end
         if (last) user.fcs_error = current.fcs_error;
-        credit -= current.word_ps;
+        credit -= current.beat_ps(beat_index);
         if (last) begin
           bytes_last = current.length() - WordBytes * beat_index;
           credit -= GapBytes * BytePs + current.gap_ps - (WordBytes - bytes_last) * BytePs;
@@ -420,8 +427,27 @@ package mtm_tb_pkg;
     egr_user_t users[$];
     longint first_valid;
     longint end_cycle;
-    int underrun_cycles;
+
+    // first cycle each beat was presented and the cycle it was taken
+    longint offered[$];
+    longint taken[$];
+
+    // beats presented after their due cycle of Underrun
+    int late_beats;
+    int first_late = -1;
+    longint first_late_due;
+
+    function string late_text();
+      if (first_late < 0) return "no beat late";
+      return $sformatf("%0d beats late, first beat %0d presented in %0d, due by %0d", late_beats,
+                       first_late, offered[first_late], first_late_due);
+    endfunction
   endclass
+
+  // beat k is due ceil(2.048 k) cycles after the beat taken at the restart of the count
+  function automatic int due_offset(int beats);
+    return (256 * beats + 124) / 125;
+  endfunction
 
   // line-rate egress MAC with optional backpressure
   class mtm_egress_mac;
@@ -432,10 +458,23 @@ package mtm_tb_pkg;
     int backpressure_percent = 0;
     bit random_phase = 1;
     mtm_egress_frame current;
+    mtm_egress_frame last_frame;
     longint first_valid;
     int frames_out;
     int underrun_frames;
-    int underrun_cycles;
+    int late_beats;
+
+    // a fast MAC takes a beat in every cycle, and the stall plan holds tready low for
+    // stall_for[i] cycles from the cycle after beat stall_at[i] - 1 of the next frame is taken
+    bit fast;
+    int stall_at[$];
+    int stall_for[$];
+    int stall_left;
+
+    // due count of Underrun, restarted at the first beat and at every beat taken after a hold
+    longint due_from;
+    int due_beat;
+    longint offer;
 
     // line occupancy of every frame, logged for the gate checks
     typedef struct {
@@ -477,11 +516,14 @@ package mtm_tb_pkg;
       busy = 0;
       current = null;
       first_valid = -1;
+      offer = -1;
       credit = IdleCredit;
+      stall_left = 0;
     endfunction
 
-    function int underrun_cycles_now();
-      return underrun_cycles + ((current != null) ? current.underrun_cycles : 0);
+    function void plan_stall(int beat, int cycles);
+      stall_at.push_back(beat);
+      stall_for.push_back(cycles);
     endfunction
 
     function string describe();
@@ -494,15 +536,33 @@ package mtm_tb_pkg;
     function void clear_totals();
       frames_out = 0;
       underrun_frames = 0;
-      underrun_cycles = 0;
+      late_beats = 0;
     endfunction
 
     function mtm_egress_frame sample (longint now, bit tvalid, word_t tdata, keep_t tkeep,
                                       bit tlast, egr_user_t tuser);
       mtm_egress_frame done;
+      longint due;
+      int beat;
       done = null;
       if (tvalid && !busy && first_valid < 0) first_valid = now;
-      if (busy && ready && !tvalid) current.underrun_cycles++;
+
+      // a beat presented after its due cycle is an underrun, whatever the MAC does
+      if (tvalid && offer < 0) begin
+        offer = now;
+        if (busy) begin
+          beat = current.words.size();
+          due  = due_from + longint'(due_offset(beat - due_beat));
+          current.offered.push_back(now);
+          if (now > due) begin
+            current.late_beats++;
+            if (current.first_late < 0) begin
+              current.first_late = beat;
+              current.first_late_due = due;
+            end
+          end
+        end
+      end
 
       if (tvalid && ready) begin
         if (!busy) begin
@@ -510,7 +570,10 @@ package mtm_tb_pkg;
           current = new();
           current.port = port;
           current.first_valid = first_valid;
-          current.underrun_cycles = 0;
+          current.late_beats = 0;
+          current.offered.push_back(offer);
+          due_from = now;
+          due_beat = 0;
           line_entry.first_valid = first_valid;
           line_entry.first_taken = now;
           line_entry.free_ps = line_free_ps;
@@ -518,7 +581,12 @@ package mtm_tb_pkg;
           // a MAC that waited has no phase of its own yet
           if (random_phase && credit >= IdleCredit)
             credit = WordPs + int'($urandom_range(0, CyclePs - 1));
+        end else if (offer < now) begin
+          due_from = now;
+          due_beat = current.words.size();
         end
+        offer = -1;
+        current.taken.push_back(now);
         current.words.push_back(tdata);
         current.keeps.push_back(tkeep);
         current.users.push_back(tuser);
@@ -527,14 +595,17 @@ package mtm_tb_pkg;
           current.end_cycle = now;
           log_line(now, tkeep);
           done = current;
+          last_frame = current;
           frames_out++;
-          if (current.underrun_cycles > 0) begin
+          if (current.late_beats > 0) begin
             underrun_frames++;
-            underrun_cycles += current.underrun_cycles;
+            late_beats += current.late_beats;
           end
           busy = 0;
           current = null;
           first_valid = -1;
+          stall_at.delete();
+          stall_for.delete();
         end else begin
           credit -= WordPs;
         end
@@ -545,8 +616,17 @@ package mtm_tb_pkg;
     function void step();
       credit += CyclePs;
       if (credit > IdleCredit) credit = IdleCredit;
-      ready = credit >= WordPs;
+      ready = fast || credit >= WordPs;
       if (backpressure_percent > 0 && $urandom_range(0, 99) < backpressure_percent) ready = 0;
+      if (stall_left == 0 && busy && stall_at.size() > 0 &&
+          current.words.size() == stall_at[0]) begin
+        stall_left = stall_for.pop_front();
+        void'(stall_at.pop_front());
+      end
+      if (stall_left > 0) begin
+        ready = 0;
+        stall_left--;
+      end
     endfunction
   endclass
 
@@ -2209,14 +2289,15 @@ package mtm_tb_pkg;
 
       // errored flag on the last beat
       errored = frame.users[beats-1].errored;
-      if (errored && !e.errored && frame.underrun_cycles == 0)
-        mtm_log::error($sformatf("%0s marked errored without a cause", e.describe()));
-      if (!errored && (e.errored || frame.underrun_cycles > 0))
+      if (errored && !e.errored && frame.late_beats == 0)
+        mtm_log::error($sformatf("%0s marked errored without a cause, first beat taken in %0d, %0s",
+                                 e.describe(), frame.taken[0], frame.late_text()));
+      if (!errored && (e.errored || frame.late_beats > 0))
         mtm_log::error($sformatf(
-                       "%0s not marked errored (ingress error %0d, underrun cycles %0d)",
+                       "%0s not marked errored (ingress error %0d, %0s)",
                        e.describe(),
                        e.ingress_error,
-                       frame.underrun_cycles
+                       frame.late_text()
                        ));
       if (e.cls && e.ingress_error) errored_sched_out[e.dst]++;
       e.data.delete();
@@ -2266,7 +2347,7 @@ package mtm_tb_pkg;
     // at the end of a test, with every counter read over APB
     function void final_check(int ing_read[NumPorts][IngCounters],
                               int egr_read[NumPorts][EgrCounters], int underrun_frames[NumPorts],
-                              int underrun_cycles[NumPorts]);
+                              int underrun_open[NumPorts]);
       int missing_be[NumPorts];
       int missing_sched[NumPorts];
       int missing_sched_err_src[NumPorts];
@@ -2514,17 +2595,19 @@ package mtm_tb_pkg;
                          egr_read[p][CntFrameOut],
                          frames_out[p]
                          ));
+        // a frame still on its way may not be counted yet
         if (egr_read[p][CntUnderrun] < underrun_frames[p] ||
-            egr_read[p][CntUnderrun] > underrun_cycles[p])
+            egr_read[p][CntUnderrun] > underrun_frames[p] + underrun_open[p])
           mtm_log::error($sformatf(
-                         "egress %0d underrun is %0d, the MAC saw %0d frames and %0d cycles",
+                         "egress %0d underrun is %0d, %0d frames sent and %0d in progress had a late beat",
                          p,
                          egr_read[p][CntUnderrun],
                          underrun_frames[p],
-                         underrun_cycles[p]
+                         underrun_open[p]
                          ));
-        if (no_loss && underrun_cycles[p] != 0)
-          mtm_log::error($sformatf("egress %0d underran in %0d frames", p, underrun_frames[p]));
+        if (no_loss && underrun_frames[p] + underrun_open[p] != 0)
+          mtm_log::error($sformatf("egress %0d underran in %0d frames", p,
+                                   underrun_frames[p] + underrun_open[p]));
         if (egr_read[p][CntTooLong] != 0)
           mtm_log::error($sformatf(
                          "egress %0d too_long is %0d with open gates", p, egr_read[p][CntTooLong]));
@@ -2635,6 +2718,7 @@ package mtm_tb_pkg;
       model.reset();
       for (int p = 0; p < NumPorts; p++) begin
         egress[p].abort();
+        egress[p].clear_totals();
         ingress_obs[p] = null;
         held_valid[p]  = 0;
       end

@@ -107,7 +107,7 @@
     int ing_read[NumPorts][IngCounters];
     int egr_read[NumPorts][EgrCounters];
     int underrun_frames[NumPorts];
-    int underrun_cycles[NumPorts];
+    int underrun_open[NumPorts];
     word_t data;
     for (int p = 0; p < NumPorts; p++) begin
       for (int i = 0; i < IngCounters; i++) begin
@@ -119,9 +119,9 @@
         egr_read[p][i] = int'(data);
       end
       underrun_frames[p] = env.egress[p].underrun_frames;
-      underrun_cycles[p] = env.egress[p].underrun_cycles_now();
+      underrun_open[p] = int'(env.egress[p].current != null && env.egress[p].current.late_beats > 0);
     end
-    env.model.final_check(ing_read, egr_read, underrun_frames, underrun_cycles);
+    env.model.final_check(ing_read, egr_read, underrun_frames, underrun_open);
   endtask
 
   // counters are cleared only while nothing moves
@@ -501,7 +501,7 @@
     if (e != null && e.delivered && e.first_valid <= e.last_cycle)
       mtm_log::error($sformatf("slow %0s started at cycle %0d before its last beat at %0d",
                                e.describe(), e.first_valid, e.last_cycle));
-    if (env.egress[6].underrun_cycles != 0) mtm_log::error("slow writer caused an underrun");
+    if (env.egress[6].late_beats != 0) mtm_log::error("slow writer caused an underrun");
     if (env.egress[7].underrun_frames != 1)
       mtm_log::error($sformatf("stalled writer: %0d underrun frames seen, expected 1",
                                env.egress[7].underrun_frames));
@@ -837,6 +837,7 @@
   `include "mtm_tb_regs_tests.svh"
   `include "mtm_tb_pool_tests.svh"
   `include "mtm_tb_ring_tests.svh"
+  `include "mtm_tb_stall_tests.svh"
 
   // test selection
 
@@ -910,6 +911,8 @@
           "ring_broadcast_half", "ring_review5", "ring_retry", "ring_resize", "ring_detour",
           "ring_lend", "ring_readahead", "ring_ack_order":
       test_ring(name);
+      "stall_cases", "stall_ring", "stall_unicast", "stall_sched", "underrun_rule":
+      test_stall(name);
       default: test_gate(name);
     endcase
 
