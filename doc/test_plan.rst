@@ -292,7 +292,8 @@ Top-level tests
    * - ``stall_ring``, ``stall_unicast``, ``stall_sched``
      - the stall of ``stall_cases`` swept over 2N consecutive lengths from 30
        cycles at both ring sizes, once at the beat of the cases and once at
-       eight other beats on other ports, for ring frames, stored unicast
+       eight other beats on other ports, every other trial with a further
+       one-cycle hold about 16 beats later, for ring frames, stored unicast
        frames and scheduled frames cut through from a line-rate writer with
        the gate open
    * - ``underrun_rule``

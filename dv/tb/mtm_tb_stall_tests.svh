@@ -41,8 +41,10 @@
   // One frame of StallFrameBytes from src at line rate. The MAC of egress stalled takes a beat in
   // every cycle, except that it holds tready low for cycles cycles from the cycle after beat
   // beat - 1 is taken. A ring frame is also sent to egress clean, whose MAC never stalls. Both
-  // copies must leave intact, without an errored mark, a late beat or an underrun count.
-  task automatic stall_trial(int kind, int src, int stalled, int clean, int beat, int cycles);
+  // copies must leave intact, without an errored mark, a late beat or an underrun count. A second
+  // hold of one cycle at beat second follows when second is set.
+  task automatic stall_trial(int kind, int src, int stalled, int clean, int beat, int cycles,
+                             int second = -1);
     mtm_frame frame;
     mtm_expect e;
     mtm_egress_frame out;
@@ -70,6 +72,7 @@
       sent[i] = env.egress[ports[i]].frames_out;
     end
     env.egress[stalled].plan_stall(beat, cycles);
+    if (second > beat) env.egress[stalled].plan_stall(second, 1);
 
     frame = send(src, dest, kind == StallSched, (kind == StallSched) ? StallStream : 0,
                  StallFrameBytes);
@@ -135,6 +138,9 @@
         "%0s frame %0d, %0d to egress %0d, ring of %0d banks: stall at beat %0d for %0d cycles, s = %0d, beat %0d presented %0s taken %0s",
         stall_kind_name(kind), frame.id, src, stalled, ring_banks_of(env.model.ring_size), beat,
         cycles, s, beat, from_s(out.offered[beat], s), from_s(out.taken[beat], s));
+    if (second > beat && second < out.offered.size())
+      line = {line, $sformatf(", beat %0d held one cycle, presented %0s taken %0s", second,
+                              from_s(out.offered[second], s), from_s(out.taken[second], s))};
     if (gap >= 0)
       line = {line, $sformatf(", beats to %0d one a cycle, beat %0d presented %0s", gap - 1, gap,
                               from_s(out.offered[gap], s))};
@@ -183,7 +189,9 @@
 
   // Stalls of 2N consecutive lengths, over two rotations of the ring, at both ring sizes. The
   // first pass holds the beat of the cases, the second moves the held beat through the frame and
-  // uses other ports.
+  // uses other ports. In every other trial of the second pass the MAC also holds for one cycle
+  // one of the beats around the 16th after the stalled one, where the read-ahead buffer filled
+  // during the stall runs out.
   task automatic test_stall_sweep(int kind);
     int sizes[2] = '{RingSizeFull, RingSizeHalf};
     int beats[8] = '{2, 9, 37, 64, 101, 150, 212, 290};
@@ -201,7 +209,8 @@
             stall_trial(kind, 0, 1, 2, beat, StallFirst + i);
           end else begin
             beat = beats[i%8];
-            stall_trial(kind, NumPorts / 2, NumPorts - 1, 3, beat, StallFirst + i);
+            stall_trial(kind, NumPorts / 2, NumPorts - 1, 3, beat, StallFirst + i,
+                        (i % 2 != 0 && beat < 250) ? beat + 15 + (i / 2) % 3 : -1);
           end
         end
       end
