@@ -297,8 +297,9 @@ Top-level tests
        frames and scheduled frames cut through from a line-rate writer with
        the gate open
    * - ``underrun_rule``
-     - the model's due count against hand-worked traces (a held beat, a held
-       first beat, a late beat then held), cut-through and ring frames to a
+     - the model's due count against hand-worked traces (a beat held many
+       cycles, a held first beat, a late beat then held, one-cycle holds that
+       leave the count running, a two-cycle hold that restarts it), cut-through and ring frames to a
        MAC faster than line rate without a late beat, and scheduled frames
        whose writer falls 5% behind line rate from beat 20 or pauses for 80
        cycles, each sent errored with one underrun count

@@ -471,7 +471,7 @@ package mtm_tb_pkg;
     int stall_for[$];
     int stall_left;
 
-    // due count of Underrun, restarted at the first beat and at every beat taken after a hold
+    // due count of Underrun, restarted at the first beat and at a beat held two cycles or more
     longint due_from;
     int due_beat;
     longint offer;
@@ -581,7 +581,7 @@ package mtm_tb_pkg;
           // a MAC that waited has no phase of its own yet
           if (random_phase && credit >= IdleCredit)
             credit = WordPs + int'($urandom_range(0, CyclePs - 1));
-        end else if (offer < now) begin
+        end else if (offer < now - 1) begin
           due_from = now;
           due_beat = current.words.size();
         end

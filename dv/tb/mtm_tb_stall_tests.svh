@@ -286,6 +286,17 @@
     offers = '{100, 104, 113, 116};
     takes = '{100, 110, 113, 116};
     rule_trace("late beat held", offers, takes, 2, 1, 103);
+
+    // a writer at a word every 3 cycles behind a MAC that takes on even cycles only: holds of
+    // one cycle leave the count running
+    offers = '{100, 103, 106, 109, 112};
+    takes = '{100, 104, 106, 110, 112};
+    rule_trace("one-cycle holds", offers, takes, 3, 2, 105);
+
+    // beat 1 held in 102 and 103, the count restarts at its take in 104
+    offers = '{100, 102, 107, 110};
+    takes = '{100, 104, 107, 110};
+    rule_trace("two-cycle hold", offers, takes, 1, 3, 109);
   endfunction
 
   // A frame presented at the pace of its writer or of the ring, to a MAC that takes every beat
