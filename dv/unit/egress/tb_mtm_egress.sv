@@ -796,7 +796,6 @@ module tb_mtm_egress;
     return 1'b0;
   endfunction
 
-  // writes landed at the end of the previous cycle, then the reserve view of this cycle
   // true when d is floor(2.048 k) for some beat k
   function automatic bit paced_slot(int d);
     int k;
@@ -804,6 +803,7 @@ module tb_mtm_egress;
     return (256 * k) / 125 == d;
   endfunction
 
+  // writes landed at the end of the previous cycle, then the reserve view of this cycle
   task automatic tick();
     int c;
     c = cycle;
