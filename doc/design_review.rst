@@ -835,3 +835,89 @@ an earlier block answers 0x002C with PSLVERR. The start rule fails as below.
        MAC and 1,521- and 1,522-byte frames back to back, which must show
        11 cycles for every frame and no sched_full drop, has not been
        written.
+
+Findings on the due rule after a MAC stall and same-cycle scheduled room
+------------------------------------------------------------------------
+
+The eighth review covered two changes: a due count of Underrun that restarts
+when the MAC takes a beat it had held, and same-cycle scheduled reservations
+checked against the room left by the accepted earlier requests of the cycle.
+It worked the ring budgets through a cycle model of the due count, the ring
+offers, a 16-word buffer and three cycles of read latency. After a stall
+that fills the buffer, the restarting take comes at least 17 beats after the
+declined offer, so the next beat is due no earlier than the first cycle in
+which its word can be presented, at R = N and R = N/2 on both builds. A line-rate
+scheduled writer that loses at most one write a word was flagged exactly as
+behind an always-ready MAC in 20,000 random MAC patterns. Sixteen same-cycle
+requests with refusals (room 424, sizes 382, 382, then 17-word frames) placed
+ports 0, 2 and 3 at the reservation position plus 0, 382 and 399, with no
+overfill and with frames from one port kept in order. The review also read a
+heading without its section, which came from the excerpt it was given and is
+not a fault of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 46
+     - A scheduled frame passes the start check, then its writer slows to
+       one word every 3 cycles, so beat k is presented from s + 3k. The MAC
+       takes beats only in even cycles, which is faster than line rate. Beat
+       1 is presented in s + 3, held one cycle and taken in s + 4, which
+       restarts the count, so beat 2 is due by s + 7 and presented in s + 6.
+       The pattern repeats, nothing is flagged, and the frame leaves at two
+       thirds of line rate without an errored mark. A writer at 2.2 cycles a
+       word, a MAC that drops ``m_axis_tready_i`` one cycle in three and a
+       MAC that paces at line rate hide the underrun in the same way.
+     - high
+     - The review proposed restarting only after a hold that found the
+       read-ahead buffer full. That state is not visible at the ports, so
+       the count restarts instead at the take of a beat that was held for
+       two cycles or more, which a testbench can apply exactly. A beat held
+       two cycles was presented two cycles before its take, so the egress was
+       ahead of the MAC, and a MAC that holds every beat two cycles is slower
+       than line rate.
+     - Unit testbench ``unit_egress`` (a writer at 3 and at 2.2 cycles a word
+       behind a MAC that takes in even cycles only, one that drops
+       ``m_axis_tready_i`` one cycle in three and one that paces at line
+       rate, each sent errored with one underrun count, and a fast MAC that
+       holds a beat two cycles behind a line-rate writer, not counted), and
+       the hand-worked traces of the model's due count in ``underrun_rule``.
+   * - 47
+     - Each scheduled request now waits for the decisions of every lower
+       port of its cycle for its queue, a chain of up to 16
+       compare-and-subtract steps per queue in one 15.625 ns cycle, beside
+       the room and the position adds.
+     - medium
+     - Ports are taken in groups of four. Each port compares the room on
+       entry to its group with every accept pattern of the members ahead of
+       it, so the serial part is four group steps. A plain chain, a
+       carry-save room, more candidates per group and a room register were
+       each slower.
+     - ``make synth``: this chain is the worst path of the large build,
+       -2.365 ns at the slow corner before placement (-2.266 ns for
+       ``mtm_reserve`` timed alone), listed as a missed target in the known
+       issues.
+   * - 48
+     - Ten words are free in a scheduled queue, its egress passes a 100-word
+       frame in cycle c, and a 50-word request is decided in cycle c. Whether
+       the request fits depends on which release position the room uses, and
+       the specification did not say.
+     - low
+     - Reservation order states the release position that the room uses.
+     - Open: no test yet decides a request in a cycle in which the release
+       position of its queue moves.
+   * - 49
+     - A frame that must wait behind its port's previous scheduled frame is
+       not a request of its arrival cycle, and a literal reading of the new
+       rule drops it.
+     - low
+     - Reservation order states that such a frame takes its place in the
+       order of the cycle in which it is reserved.
+     - Top-level tests ``latency`` and ``latency_gated`` (frames back to back
+       from one port, none dropped).
