@@ -245,6 +245,47 @@ at both corners, the closest being removal at the fast corner in
 ``mtm_ingress`` has +2.618 ns at the slow corner against the maximum delays
 and +0.074 ns at the fast corner against the minimum delays.
 
+``make synth`` on commit 3fdb19e, whose scheduled reservation checks each
+request against the room left by the accepted earlier requests of its cycle,
+mapped 1,045,554 cells in 35.30 mm2 and fails on the same four checks as
+before. The worst path now runs through the four group steps of
+``mtm_reserve_sched``. The egress of that commit predates the hold count of
+Underrun, which changes only ``mtm_egress_out``.
+
+.. list-table:: Worst pairs of units, commit 3fdb19e (``make synth``)
+   :header-rows: 1
+
+   * - From
+     - To
+     - Slack (ns)
+     - Levels
+     - Startpoint, endpoint
+   * - ``mtm_ingress``
+     - ``mtm_reserve``
+     - -2.365
+     - 74
+     - ``sched_rsv_req_o[11]`` of ``g_ingress[3]``, ``rsv_ptr_o[280]``
+   * - ``mtm_reserve``
+     - ``mtm_reserve``
+     - -2.304
+     - 73
+     - ``rsv_ptr_o[393]``, ``rsv_ptr_o[280]``
+   * - ``mtm_egress``
+     - ``mtm_reserve``
+     - -2.168
+     - 72
+     - reader ``sched_release_o[1]`` of ``g_egress[3]``, ``rsv_ptr_o[280]``
+   * - ``mtm_reserve``
+     - ``mtm_egress``
+     - 0.905
+     - 63
+     - ``dest_q[95]``, reader ``data_run_o[2]`` of ``g_egress[12]``
+
+Timed alone, ``mtm_reserve`` misses its input budget by 8.320 ns
+(``sched_rsv_req_i`` to the reservation pointer) and its through budget by
+4.609 ns (``pool_held_i`` to ``pool_link_o``), and ``mtm_egress`` its input
+budget by 2.633 ns (``sched_rsv_ptr_i`` into the reader's run logic).
+
 The figures below are from an earlier run. ``make synth`` ran from scratch on
 commit 61fcedf with the port budgets above, while the synchronized reset was
 still cut, in 2,857 s of synthesis and 486 s of OpenSTA on a loaded machine.
