@@ -333,36 +333,66 @@ fail for a unit that does not close.
      - Hold slow / fast (ns)
    * - ``mtm_gate_timebase``
      - large
-     - 7,778
+     - 7,804
      - 0
-     - 164,056 (die 629 x 629 um), 47.6%
-     - 7,764 of 7,764
+     - 164,368 (die 629 x 629 um), 47.7%
+     - 7,788 of 7,788
      - 0
-     - +1.953 / +6.380
-     - +0.441 / +0.182
-
-   * - ``mtm_ingress``, ``try2``
+     - +2.417 / +6.592
+     - +0.367 / +0.139
+   * - ``mtm_ingress``
      - large
-     - 7,142
+     - 6,824
      - 3
-     - 569,437 (die 1,385 x 1,385 um), 31.6%
-     - 7,904 of 7,904
+     - 564,391 (die 1,203 x 1,203 um), 42.0%
+     - 7,705 of 7,705
      - 0
-     - +1.264 / +6.154
-     - +0.082 / +0.051
+     - +1.248 / +2.347
+     - +0.180 / +0.118
 
-``mtm_gate_timebase`` was laid out from commit 3e74faf with the settings of
-that commit (20 um halo, which does not matter for a unit without macros).
-Its detailed route took 5,149 s on a machine shared with other builds (load
-average about 20 on 8 cores).
+.. list-table:: Release of ``rst_ni`` in the routed units, slack in ns
+   (``make pnr``)
+   :header-rows: 1
 
-The first attempt of ``mtm_ingress`` (large, 3 macros, 41% utilization)
+   * - Unit
+     - Corner
+     - Recovery
+     - Removal
+     - To an output, maximum / minimum
+   * - ``mtm_gate_timebase``
+     - slow
+     - +5.749
+     - +0.823
+     - no such path
+   * - ``mtm_gate_timebase``
+     - fast
+     - +7.959
+     - +0.361
+     - no such path
+   * - ``mtm_ingress``
+     - slow
+     - +4.375
+     - +1.107
+     - +1.248 / +1.654
+   * - ``mtm_ingress``
+     - fast
+     - +7.484
+     - +0.439
+     - +2.347 / +0.615
+
+Both units were laid out from commit e0ebe55, whose RTL of these two units
+is that of this version, with ``rst_ni`` timed as above and the default
+settings (40 um halo). The worst setup path of ``mtm_ingress`` at both
+corners is ``rst_ni`` to ``s_tready_o`` through the reset's buffer tree. Each
+run took 61 minutes (``mtm_ingress``) and 74 minutes
+(``mtm_gate_timebase``) side by side on 8 shared cores.
+
+The first attempt of ``mtm_ingress`` in an earlier version (20 um halo)
 stopped in global routing with GRT-0116 and 4,316 overflows, nearly all on
 input nets such as ``stream_cfg_i`` in tiles of no capacity between the
-macros and the die edge. The second attempt, ``FLOW_VARIANT=try2`` with the
-40 um halo of this version, closed (table above, RTL of commit 3e74faf). The
-first attempt of ``mtm_gate`` with the registered ``tx_start_i`` had not
-finished when this version was written.
+macros and the die edge. The 40 um halo of the second attempt is now the
+default. The first attempt of ``mtm_gate`` with the registered
+``tx_start_i`` has not been run to the end.
 
 The earlier state of ``mtm_gate``, before ``tx_start_i`` was registered, is
 kept below. It is not a figure of ``make pnr``.
