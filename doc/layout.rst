@@ -383,8 +383,8 @@ fail for a unit that does not close.
 Both units were laid out from commit e0ebe55, whose RTL of these two units
 is that of this version, with ``rst_ni`` timed as above and the default
 settings (40 um halo). The worst setup path of ``mtm_ingress`` at both
-corners is ``rst_ni`` to ``s_tready_o`` through the reset's buffer tree. Each
-run took 61 minutes (``mtm_ingress``) and 74 minutes
+corners is ``rst_ni`` to ``s_tready_o`` through the reset's buffer tree. The
+runs took 61 minutes (``mtm_ingress``) and 74 minutes
 (``mtm_gate_timebase``) side by side on 8 shared cores.
 
 The first attempt of ``mtm_ingress`` in an earlier version (20 um halo)
