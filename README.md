@@ -122,7 +122,7 @@ version it comes from.
 
 | figure | target | measured | make target (test) |
 | --- | --- | --- | --- |
-| scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames (commit 8559286, the egress of this version) | `make test` (latency) |
+| scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames | `make test` (latency) |
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles, as above | `make test` (latency) |
 | scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 189 frames (commit a15b859) | `make test` (latency_gated) |
 | gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | no error in 1,682 open-gate and 7,997 held starts, 4,369 starts behind a busy egress, 239 steps (125 forward, 114 back) (earlier version, with F in the guard band) | `make test` (gate_schedule) |
@@ -133,15 +133,19 @@ version it comes from.
 | the same on the small build | no loss | 3,496 of 3,496 frames delivered in 209,184 cycles, at most 24 of 32 pool segments held (commit 7c5ad35) | `make test` (uniform90.small) |
 | hot-spot load, bias 8, hot output rotating every 5,000 cycles, 200,000 cycles per run, loss with the pool against loss without | at most 0.5 on every seed | 0.479, 0.412, 0.436, 0.439 and 0.434 of frames on seeds 1 to 5 (0.476, 0.422, 0.445, 0.455, 0.451 of bytes), 0.439 (0.449) on the test's own seed 100, on the one-bank allocation before the registered frontier. Seed 1 again with the registered frontier (commit 27c8e4c): 0.469 of frames, 0.474 of bytes | `make hotspot BIAS=8 SEEDS=5`, `make test` (hotspot8) |
 | the same with bias 4 | at most 0.5 on every seed | 0.322, 0.283, 0.296, 0.320 and 0.332 of frames on seeds 1 to 5 (0.334, 0.287, 0.295, 0.329, 0.335 of bytes), 0.264 (0.264) on the test's own seed 99, on the one-bank allocation before the registered frontier | `make hotspot BIAS=4 SEEDS=5`, `make test` (hotspot4) |
+| a frame whose data is in the buffer, MAC holding one beat for 30 to 61 cycles (30 to 45 on the small build), ring frames at R = N and R = N/2, stored unicast and cut-through scheduled frames | no errored mark, no underrun count | 0 failed of 128 trials per kind on the large build and of 64 on the small build, every other trial with a further one-cycle hold about 16 beats later; the two directed cases (beat 21 held 42 cycles at R = N, beat 20 held 37 cycles at R = N/2) pass on both builds | `make test` (stall_cases, stall_ring, stall_unicast, stall_sched and their .small rows) |
+| a cut-through writer 5% behind line rate from beat 20, or pausing 80 cycles, to a MAC faster than line rate and to a line-rate MAC | last beat errored, one underrun count | 3 of 3 frames errored with one underrun each, on both builds; in the egress unit test 12 of 12 frames of writers at 3 and 2.2 cycles a word behind MACs that take in even cycles only, drop tready one cycle in three or pace at line rate | `make test` (underrun_rule, underrun_rule.small, unit_egress) |
+| scheduled requests of one cycle to a nearly full queue | each placed when it fits the room left by the accepted earlier requests | four requests of one cycle with 260 words free: the first two and the fourth placed, the third dropped, as the model. Random rounds: 514 requests, 207 placed (45 after a drop in their cycle, 14 filling the room exactly) and 307 dropped, all as the model (small build 495, 225, 46, 18, 270) | `make test` (sched_fit, sched_fit_random and their .small rows) |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) (earlier version) | `make test` (ring_broadcast, ring_broadcast_half) |
-| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit. The second draw ran on commit 38ddc31 (m52 and m53 on 705e635), the first on an earlier version | `make mutants` |
-| buffer core proofs on the formal build, ring off and a one-bank ring | proved | 21 tasks pass, 3,593 CPU seconds: bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 11, value 12, order 12, segment rules 16 (15 with the one-bank ring), ring rules 16, write granted within 17 cycles to depth 24, every cover reached (commit a15b859) | `make formal` |
+| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit. The 21 egress rows ran again on commit b8c5bd6 (19 killed, m35 and m52 equivalent) and the 4 reserve rows on e22b00a (4 killed); the others on 38ddc31 (m52 and m53 on 705e635) or, for the first draw, an earlier version | `make mutants` |
+| buffer core proofs on the formal build, ring off and a one-bank ring | proved | 21 tasks pass, 1,125 CPU seconds on commit 3fdb19e (the greedy scheduled reservation): bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 11, value 12, order 12, segment rules 16 (15 with the one-bank ring), ring rules 16, write granted within 17 cycles to depth 24, every cover reached | `make formal` |
 | line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms (version before the one-bank segments); the whole suite not yet counted | `make coverage` |
 | control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered (RTL before the one-bank segments) | `make netlist-test` |
 | planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84) | `make checker-faults` |
-| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | +1.042 ns, from `u_reserve/dest_q` through the frontier into the egress reader's run logic; 1,043,383 cells, 35.31 mm2 (commit 61fcedf, whose egress also registered the scheduled reservation pointer) | `make synth` |
-| mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,778 cells, 164,056 um2 (die 629 x 629 um), 47.6% utilization, 7,764 of 7,764 nets routed, 0 DRC violations, setup +1.953 ns and hold +0.441 ns slow, setup +6.380 ns and hold +0.182 ns fast (commit 3e74faf) | `make pnr UNIT=mtm_gate_timebase` |
-| mtm_ingress laid out alone, large build, second attempt (`try2`, 40 um macro halo) | every net routed, no DRC violation, no negative slack | 7,142 cells and 3 macros, 569,437 um2 (die 1,385 x 1,385 um), 31.6% utilization, 7,904 of 7,904 nets routed, 0 DRC violations, setup +1.264 ns and hold +0.082 ns slow, setup +6.154 ns and hold +0.051 ns fast (commit 3e74faf RTL) | `make pnr UNIT=mtm_ingress FLOW_VARIANT=try2` |
+| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | -2.365 ns, from the ingress's scheduled request register through the four group steps of `mtm_reserve_sched` into the reservation pointer; 1,045,554 cells, 35.30 mm2 (commit 3fdb19e, before the hold count of the egress) | `make synth` |
+| release of the synchronized reset, large build before placement, slow / fast corner | no negative slack | recovery +13.178 / +14.590 ns, removal +1.214 / +0.506 ns, to `s_axis_tready_o` +8.144 / +8.850 ns (maximum) and +0.803 / +0.226 ns (minimum), at all 87,556 reset pins through a buffer tree built for the timing run (commit 3fdb19e) | `make synth` |
+| mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,804 cells, 164,368 um2 (die 629 x 629 um), 47.7% utilization, 7,788 of 7,788 nets routed, 0 DRC violations, setup +2.417 ns and hold +0.367 ns slow, setup +6.592 ns and hold +0.139 ns fast, `rst_ni` recovery +5.749 / +7.959 ns and removal +0.823 / +0.361 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_gate_timebase` |
+| mtm_ingress laid out alone, large build | every net routed, no DRC violation, no negative slack | 6,824 cells and 3 macros, 564,391 um2 (die 1,203 x 1,203 um), 42.0% utilization, 7,705 of 7,705 nets routed, 0 DRC violations, setup +1.248 ns and hold +0.180 ns slow, setup +2.347 ns and hold +0.118 ns fast, the worst setup path being `rst_ni` to `s_tready_o`; `rst_ni` recovery +4.375 / +7.484 ns and removal +1.107 / +0.439 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_ingress` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error (earlier version) | `make model` |
 | `.ci/run` on a fresh clone with an empty HOME | about half an hour | not measured on this version; the previous submission's test runner with 32 mutants took 1,301 s wall and 9,720 CPU seconds on 8 cores | `.ci/run` |
 
@@ -176,26 +180,38 @@ version it comes from.
   breaks the 11-cycle latency with a MAC that takes each beat when its first
   byte goes on the line. The latency test with such a MAC has not been
   written.
-- The worst path of the large build keeps +1.042 ns of the 3.125 ns margin
-  before placement (`make synth`). Timed alone against the port budgets,
-  every egress instance misses its input budget (by 2.713 ns from
-  `sched_rsv_ptr_i` through the put-back decision, by about 1.9 ns from
-  `rd_data_i` into the reader's run logic), and `mtm_reserve` misses its
-  input budget by 1.462 ns and its input-to-output budget by 4.717 ns, both
-  from `pool_held_i` (doc/synthesis.rst, Results). A
-  register on the scheduled reservation pointer cut the first path but
-  changed the start of a scheduled frame behind a busy egress and was
-  withdrawn (doc/synthesis.rst, Egress port budgets). After the registered
-  frontier of the previous version and this register, the margin is listed
-  as missed with its best figure.
-- `make pnr` has closed two units, mtm_gate_timebase and mtm_ingress. The
-  first attempt of mtm_ingress stopped in global routing with 4,316
-  overflows on input nets between the macros and the die edge, and its second
-  attempt (`try2`, 40 um macro halo, now the default) closed. The first
-  attempt of mtm_gate with the registered `tx_start_i` had not finished
-  when this version was submitted. mtm_egress,
-  mtm_regs, mtm_pool, mtm_reserve and mtm_bankarray have not been laid out.
-  The netlist tests (`make netlist-test`) have not been run on this version.
+- The large build misses 64 MHz before placement: its worst path has
+  -2.365 ns of slack (`make synth`, commit 3fdb19e). The path is the check of
+  same-cycle scheduled requests against the room left by the accepted
+  earlier ones, four group steps of four ports in one cycle. Five structures
+  were tried (a plain chain, groups of four, more candidates per group, a
+  carry-save room and a registered room), and groups of four are the best
+  (-2.266 ns for `mtm_reserve` timed alone). The miss is listed with that
+  figure. Before this check the worst path kept +0.977 ns of the 3.125 ns
+  margin (commit e0ebe55), which was itself a miss after two attempts.
+  Timed alone against the port budgets, every egress instance misses its
+  input budget by 2.633 ns (`sched_rsv_ptr_i` into the reader's run logic),
+  and `mtm_reserve` misses its input budget by 8.320 ns (the scheduled
+  request) and its input-to-output budget by 4.609 ns (`pool_held_i`).
+- The buffer tree on the synchronized reset in `make synth` exists only in
+  the timing run, with ideal wires and `sg13g2_buf_4` cells of at most 8
+  loads. The tree that the flow builds in a unit layout is slower (about
+  5.2 ns to the far flops of `mtm_ingress` against 0.4 ns), and the tree
+  across the whole build is laid out nowhere.
+- `make pnr` has closed two units, mtm_gate_timebase and mtm_ingress, both
+  with the synchronized reset timed. mtm_gate (with the registered
+  `tx_start_i`), mtm_egress, mtm_regs, mtm_pool, mtm_reserve and
+  mtm_bankarray have not been laid out, so the egress and reserve changes of
+  this version are not laid out either. The netlist tests (`make
+  netlist-test`) have not been run on this version.
+- The due count of Underrun restarts at a beat that the MAC held for two
+  cycles or more. A MAC that holds beats that long is slower than line rate
+  at that point, so a writer only slightly behind line rate can go unmarked
+  behind such a MAC. Writers between line rate and 2.2 cycles a word have not
+  been tested behind a MAC that paces at line rate.
+- No test decides a scheduled request in a cycle in which the release
+  position of its queue moves (design review finding 48). The sched_fit
+  tests decide requests only for queues whose egress is disabled.
 - Two planted faults of the ring checker are not caught by their own
   property in `make checker-faults`: reads_doubled fires RingReadBeforeClear
   before ReadsApart, and read_off_rotation fires nothing in
