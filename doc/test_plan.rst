@@ -18,7 +18,9 @@ Unit testbenches
      - What it checks
    * - ``unit_reserve``
      - reservations against a cycle model: same-cycle scheduled requests,
-       room refusal, round-robin best-effort pipeline with forwarding, bank
+       room refusal, later requests of a cycle placed after a refused one
+       (a directed case and 300 random rounds against a greedy fit),
+       round-robin best-effort pipeline with forwarding, bank
        collisions (older write wins, reads win), frontier and head status,
        no write from the release position on
    * - ``unit_ingress``
@@ -31,7 +33,12 @@ Unit testbenches
        opening, underrun at the port, errored marking and skip, an open
        header read once while its writer ends, ring frames started in the
        first cycle the read rotation allows at both ring sizes, also after
-       offers missed behind a held MAC, and every ring read in its slot
+       offers missed behind a held MAC, and every ring read in its slot,
+       MAC stalls of 30 to 61 cycles on ring, unicast and scheduled frames
+       at both ring sizes with one- and two-cycle holds after them, ring
+       frames started from a full buffer at every gate phase, a random MAC,
+       slow writers behind MACs that hold beats for one cycle (marked) and a
+       two-cycle hold behind a line-rate writer (not marked)
    * - ``unit_gate``
      - gate states every cycle against the time input 64 cycles earlier over
        about 535 steps and 11 handovers, guard band answers, commit refusals,
