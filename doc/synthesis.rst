@@ -215,7 +215,8 @@ Results
 -------
 
 The release of the synchronized reset was timed by ``make synth`` on the RTL
-of commit e0ebe55 (``SYN_JOBS=2``). The tree reached 87,556 reset pins, every
+of commit e0ebe55 (``SYN_JOBS=2``) and again on commit 7081378 with the same
+slacks. The tree reached 87,556 reset pins (87,588 on 7081378), every
 one with a recovery and a removal check, through 12,880 buffers, at most 11
 on a path (to ``u_reserve/u_be``). Every output path of the reset ends at an
 ``s_axis_tready_o`` bit.
@@ -245,14 +246,16 @@ at both corners, the closest being removal at the fast corner in
 ``mtm_ingress`` has +2.618 ns at the slow corner against the maximum delays
 and +0.074 ns at the fast corner against the minimum delays.
 
-``make synth`` on commit 3fdb19e, whose scheduled reservation checks each
-request against the room left by the accepted earlier requests of its cycle,
-mapped 1,045,554 cells in 35.30 mm2 and fails on the same four checks as
-before. The worst path now runs through the four group steps of
-``mtm_reserve_sched``. The egress of that commit predates the hold count of
-Underrun, which changes only ``mtm_egress_out``.
+``make synth`` on commit 7081378 mapped 1,044,953 cells in 35.30 mm2 (439 s
+of synthesis with the unit cache of an earlier run, 549 s of OpenSTA) and
+fails on the same four checks as before. Two paths now miss the clock. The
+ring reader of the egress counts the word that moves to the output register
+in the same cycle as gone, which chains the frontier, the start check and
+the output register's load into its read decision. The scheduled reservation
+checks each request against the room left by the accepted earlier requests
+of its cycle in four group steps.
 
-.. list-table:: Worst pairs of units, commit 3fdb19e (``make synth``)
+.. list-table:: Worst pairs of units, commit 7081378 (``make synth``)
    :header-rows: 1
 
    * - From
@@ -260,6 +263,11 @@ Underrun, which changes only ``mtm_egress_out``.
      - Slack (ns)
      - Levels
      - Startpoint, endpoint
+   * - ``mtm_reserve``
+     - ``mtm_egress``
+     - -3.465
+     - 75
+     - ``dest_q[94]``, reader ``data_run_o[4]`` of ``g_egress[4]``
    * - ``mtm_ingress``
      - ``mtm_reserve``
      - -2.365
@@ -267,24 +275,32 @@ Underrun, which changes only ``mtm_egress_out``.
      - ``sched_rsv_req_o[11]`` of ``g_ingress[3]``, ``rsv_ptr_o[280]``
    * - ``mtm_reserve``
      - ``mtm_reserve``
-     - -2.304
+     - -2.312
      - 73
-     - ``rsv_ptr_o[393]``, ``rsv_ptr_o[280]``
+     - ``rsv_ptr_o[532]``, ``rsv_ptr_o[280]``
+   * - port
+     - ``mtm_egress``
+     - -2.188
+     - 45
+     - ``m_axis_tready_i[4]``, reader ``data_run_o[4]`` of ``g_egress[4]``
    * - ``mtm_egress``
      - ``mtm_reserve``
-     - -2.168
+     - -2.169
      - 72
      - reader ``sched_release_o[1]`` of ``g_egress[3]``, ``rsv_ptr_o[280]``
-   * - ``mtm_reserve``
+   * - ``mtm_egress``
      - ``mtm_egress``
-     - 0.905
-     - 63
-     - ``dest_q[95]``, reader ``data_run_o[2]`` of ``g_egress[12]``
+     - -2.052
+     - 65
+     - reader ``desc_rd_q`` of ``g_egress[4]``, reader ``data_run_o[4]``
 
-Timed alone, ``mtm_reserve`` misses its input budget by 8.320 ns
-(``sched_rsv_req_i`` to the reservation pointer) and its through budget by
-4.609 ns (``pool_held_i`` to ``pool_link_o``), and ``mtm_egress`` its input
-budget by 2.633 ns (``sched_rsv_ptr_i`` into the reader's run logic).
+On commit 3fdb19e, with the greedy reservation but before the ring read
+change, the worst slack was -2.365 ns and the reserve-to-egress pair had
++0.905 ns. Timed alone, ``mtm_egress`` misses its input budget by 5.614 ns
+(``sched_frontier_i`` into the reader's run logic, 2.633 ns on 3fdb19e),
+``mtm_reserve`` its input budget by 8.320 ns (``sched_rsv_req_i`` to the
+reservation pointer) and its through budget by 4.609 ns (``pool_held_i`` to
+``pool_link_o``).
 
 The figures below are from an earlier run. ``make synth`` ran from scratch on
 commit 61fcedf with the port budgets above, while the synchronized reset was

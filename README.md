@@ -142,8 +142,8 @@ version it comes from.
 | line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms (version before the one-bank segments); the whole suite not yet counted | `make coverage` |
 | control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered (RTL before the one-bank segments) | `make netlist-test` |
 | planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84) | `make checker-faults` |
-| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | -2.365 ns, from the ingress's scheduled request register through the four group steps of `mtm_reserve_sched` into the reservation pointer; 1,045,554 cells, 35.30 mm2 (commit 3fdb19e, before the hold count of the egress) | `make synth` |
-| release of the synchronized reset, large build before placement, slow / fast corner | no negative slack | recovery +13.178 / +14.590 ns, removal +1.214 / +0.506 ns, to `s_axis_tready_o` +8.144 / +8.850 ns (maximum) and +0.803 / +0.226 ns (minimum), at all 87,556 reset pins through a buffer tree built for the timing run (commit 3fdb19e) | `make synth` |
+| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | -3.465 ns, from `u_reserve/dest_q` through the frontier, the start check and the output register's load into the ring room of the egress reader and its run logic; -2.365 ns from the ingress's scheduled request register through the four group steps of `mtm_reserve_sched`; 1,044,953 cells, 35.30 mm2 (commit 7081378) | `make synth` |
+| release of the synchronized reset, large build before placement, slow / fast corner | no negative slack | recovery +13.178 / +14.590 ns, removal +1.214 / +0.506 ns, to `s_axis_tready_o` +8.144 / +8.850 ns (maximum) and +0.803 / +0.226 ns (minimum), at all 87,588 reset pins through a buffer tree built for the timing run (commit 7081378) | `make synth` |
 | mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,804 cells, 164,368 um2 (die 629 x 629 um), 47.7% utilization, 7,788 of 7,788 nets routed, 0 DRC violations, setup +2.417 ns and hold +0.367 ns slow, setup +6.592 ns and hold +0.139 ns fast, `rst_ni` recovery +5.749 / +7.959 ns and removal +0.823 / +0.361 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_gate_timebase` |
 | mtm_ingress laid out alone, large build | every net routed, no DRC violation, no negative slack | 6,824 cells and 3 macros, 564,391 um2 (die 1,203 x 1,203 um), 42.0% utilization, 7,705 of 7,705 nets routed, 0 DRC violations, setup +1.248 ns and hold +0.180 ns slow, setup +2.347 ns and hold +0.118 ns fast, the worst setup path being `rst_ni` to `s_tready_o`; `rst_ni` recovery +4.375 / +7.484 ns and removal +1.107 / +0.439 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_ingress` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error (earlier version) | `make model` |
@@ -180,19 +180,27 @@ version it comes from.
   breaks the 11-cycle latency with a MAC that takes each beat when its first
   byte goes on the line. The latency test with such a MAC has not been
   written.
-- The large build misses 64 MHz before placement: its worst path has
-  -2.365 ns of slack (`make synth`, commit 3fdb19e). The path is the check of
-  same-cycle scheduled requests against the room left by the accepted
-  earlier ones, four group steps of four ports in one cycle. Five structures
-  were tried (a plain chain, groups of four, more candidates per group, a
-  carry-save room and a registered room), and groups of four are the best
-  (-2.266 ns for `mtm_reserve` timed alone). The miss is listed with that
-  figure. Before this check the worst path kept +0.977 ns of the 3.125 ns
-  margin (commit e0ebe55), which was itself a miss after two attempts.
-  Timed alone against the port budgets, every egress instance misses its
-  input budget by 2.633 ns (`sched_rsv_ptr_i` into the reader's run logic),
-  and `mtm_reserve` misses its input budget by 8.320 ns (the scheduled
-  request) and its input-to-output budget by 4.609 ns (`pool_held_i`).
+- The large build misses 64 MHz before placement, with -3.465 ns of worst
+  slack (`make synth`, commit 7081378). Two changes of this version cause it:
+  - The ring reader counts the word that moves to the output register in
+    the same cycle as gone. That chains the frontier, the start check and
+    the output register's load into the ring's read decision: -3.465 ns from
+    `u_reserve/dest_q`, -2.188 ns from `m_axis_tready_i` and -2.052 ns
+    inside the egress, where the previous version had +0.905 ns, +2.249 ns
+    and +2.343 ns. Without that term the due rule of Underrun holds after a
+    stall with no cycle to spare in the worst phase, and that form has not
+    been tested. Every egress instance alone misses its input budget by
+    5.614 ns (2.633 ns before).
+  - The check of same-cycle scheduled requests against the room left by the
+    accepted earlier ones takes four group steps of four ports in one cycle:
+    -2.365 ns from the ingress's request register. Five structures were
+    tried (a plain chain, groups of four, more candidates per group, a
+    carry-save room and a registered room), and groups of four are the best
+    (-2.266 ns for `mtm_reserve` alone, which misses its input budget by
+    8.320 ns). The miss is listed with that figure.
+  Before both, the worst path kept +0.977 ns of the 3.125 ns margin (commit
+  e0ebe55), itself a miss after two attempts. `mtm_reserve` also misses its
+  input-to-output budget by 4.609 ns (`pool_held_i`).
 - The buffer tree on the synchronized reset in `make synth` exists only in
   the timing run, with ideal wires and `sg13g2_buf_4` cells of at most 8
   loads. The tree that the flow builds in a unit layout is slower (about
