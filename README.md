@@ -137,17 +137,17 @@ version it comes from.
 | a cut-through writer 5% behind line rate from beat 20, or pausing 80 cycles, to a MAC faster than line rate and to a line-rate MAC | last beat errored, one underrun count | 3 of 3 frames errored with one underrun each, on both builds; in the egress unit test 12 of 12 frames of writers at 3 and 2.2 cycles a word behind MACs that take in even cycles only, drop tready one cycle in three or pace at line rate | `make test` (underrun_rule, underrun_rule.small, unit_egress) |
 | scheduled requests of one cycle to a nearly full queue | each placed when it fits the room left by the accepted earlier requests | four requests of one cycle with 260 words free: the first two and the fourth placed, the third dropped, as the model. Random rounds: 514 requests, 207 placed (45 after a drop in their cycle, 14 filling the room exactly) and 307 dropped, all as the model (small build 495, 225, 46, 18, 270) | `make test` (sched_fit, sched_fit_random and their .small rows) |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) (earlier version) | `make test` (ring_broadcast, ring_broadcast_half) |
-| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit. The 21 egress rows ran again on commit b8c5bd6 (19 killed, m35 and m52 equivalent) and the 4 reserve rows on e22b00a (4 killed); the others on 38ddc31 (m52 and m53 on 705e635) or, for the first draw, an earlier version | `make mutants` |
-| buffer core proofs on the formal build, ring off and a one-bank ring | proved | 21 tasks pass, 1,125 CPU seconds on commit 3fdb19e (the greedy scheduled reservation): bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 11, value 12, order 12, segment rules 16 (15 with the one-bank ring), ring rules 16, write granted within 17 cycles to depth 24, every cover reached | `make formal` |
+| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit (commit 7081378) | `make mutants` |
+| buffer core proofs on the formal build, ring off and a one-bank ring | proved | 21 tasks pass, 1,307 CPU seconds (commit 7081378): bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 11, value 12, order 12, segment rules 16 (15 with the one-bank ring), ring rules 16, write granted within 17 cycles to depth 24, every cover reached | `make formal` |
 | line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms (version before the one-bank segments); the whole suite not yet counted | `make coverage` |
 | control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered (RTL before the one-bank segments) | `make netlist-test` |
-| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84) | `make checker-faults` |
+| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84). The four rows of the scheduled reservation, moved to the lines of the greedy room check, each fire their own property (commit 7081378) | `make checker-faults` |
 | setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | -3.465 ns, from `u_reserve/dest_q` through the frontier, the start check and the output register's load into the ring room of the egress reader and its run logic; -2.365 ns from the ingress's scheduled request register through the four group steps of `mtm_reserve_sched`; 1,044,953 cells, 35.30 mm2 (commit 7081378) | `make synth` |
 | release of the synchronized reset, large build before placement, slow / fast corner | no negative slack | recovery +13.178 / +14.590 ns, removal +1.214 / +0.506 ns, to `s_axis_tready_o` +8.144 / +8.850 ns (maximum) and +0.803 / +0.226 ns (minimum), at all 87,588 reset pins through a buffer tree built for the timing run (commit 7081378) | `make synth` |
 | mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,804 cells, 164,368 um2 (die 629 x 629 um), 47.7% utilization, 7,788 of 7,788 nets routed, 0 DRC violations, setup +2.417 ns and hold +0.367 ns slow, setup +6.592 ns and hold +0.139 ns fast, `rst_ni` recovery +5.749 / +7.959 ns and removal +0.823 / +0.361 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_gate_timebase` |
 | mtm_ingress laid out alone, large build | every net routed, no DRC violation, no negative slack | 6,824 cells and 3 macros, 564,391 um2 (die 1,203 x 1,203 um), 42.0% utilization, 7,705 of 7,705 nets routed, 0 DRC violations, setup +1.248 ns and hold +0.180 ns slow, setup +2.347 ns and hold +0.118 ns fast, the worst setup path being `rst_ni` to `s_tready_o`; `rst_ni` recovery +4.375 / +7.484 ns and removal +1.107 / +0.439 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_ingress` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error (earlier version) | `make model` |
-| `.ci/run` on a fresh clone with an empty HOME | about half an hour | not measured on this version; the previous submission's test runner with 32 mutants took 1,301 s wall and 9,720 CPU seconds on 8 cores | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | about half an hour | 26 minutes on 8 cores (commit 7081378): the test runner with all 50 mutants 1,545 s wall and 8,002 CPU seconds, 142 passed, 0 failed; `make formal` 1,307 CPU seconds | `.ci/run` |
 
 ## Known issues
 
@@ -156,11 +156,10 @@ version it comes from.
   arms and the 68 cover points of the test plan meet their bar (the unit
   testbenches alone reach 98.7% and 98.3% on the version before the one-bank
   segments, with 43 of the 68 points).
-- CI does not fit 2 cores. From the measured CPU seconds (the test runner
-  with 32 mutants 9,720, the 18 further mutant rows about 4,600, `make
-  formal` 3,593), `.ci/run` needs about 17,900 CPU seconds, about 2.5
-  hours on 2 cores and over the 120-minute limit. On 8 cores it is
-  expected to take about 40 minutes, over the half hour that CI aims at.
+- CI on 2 cores has not been measured. From the CPU seconds of the run on
+  8 cores (test runner 8,002, `make formal` 1,307), `.ci/run` would take
+  about 80 minutes on 2 cores, inside the 120-minute limit but over the
+  half hour that CI aims at.
 - The guard band no longer keeps F (design review finding 37 fixed). The
   top-level gate checker no longer carries a gate-time busy count between frames, and
   frames queued behind another are judged on the MAC's line records. On
