@@ -826,10 +826,10 @@ of the beat it presents at its port. A data word counts in the buffer from the
 cycle its read is issued. The egress issues a data read, for a frame of either
 class and for a ring frame alike, only while the buffer holds fewer than 16
 words. For ring reads, a word leaves the buffer in the cycle it moves to the
-output register. While the MAC holds ``m_axis_tready_i`` low, the egress therefore reads
-at most 17 data words beyond the last beat the MAC has taken: the presented
-beat and 16 buffered words, counted over the frame being read and the frame
-before it. Header words and reference words are not counted. It may reach this
+output register. While the MAC holds ``m_axis_tready_i`` low, the egress
+therefore reads at most 17 data words beyond the last beat the MAC has taken:
+the presented beat and 16 buffered words, counted over the frame being read
+and the frame before it. Header words and reference words are not counted. It may reach this
 bound while the MAC stalls.
 
 The descriptor bit and the release position do not wait for the MAC. A ring
