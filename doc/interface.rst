@@ -829,8 +829,8 @@ words. For ring reads, a word leaves the buffer in the cycle it moves to the
 output register. While the MAC holds ``m_axis_tready_i`` low, the egress
 therefore reads at most 17 data words beyond the last beat the MAC has taken:
 the presented beat and 16 buffered words, counted over the frame being read
-and the frame before it. Header words and reference words are not counted. It may reach this
-bound while the MAC stalls.
+and the frame before it. Header words and reference words are not counted. It
+may reach this bound while the MAC stalls.
 
 The descriptor bit and the release position do not wait for the MAC. A ring
 frame of at most 17 data words (68 bytes or less) can therefore be read
