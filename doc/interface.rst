@@ -885,22 +885,22 @@ Underrun
 If the first beat of a frame is taken in cycle s, beat k (counted from 0) is
 due by cycle s + ceil(2.048 k). When the MAC takes in cycle t a beat j that was
 presented (``m_axis_tvalid_o`` high) and not taken in both cycles t - 2 and
-t - 1, the due count restarts from that take, and every later beat k is due by
-cycle t + ceil(2.048 (k - j)). Every other take, including the take of a beat
-held for one cycle only, leaves the due cycles as they are.
+t - 1, the due count restarts from that take: every later beat k is then due
+by the later of its due cycle before that take and cycle
+t + ceil(2.048 (k - j)). Every other take, including the take of a beat held
+for one cycle only, leaves the due cycles as they are.
 
 If the egress cannot offer a due beat, that is an underrun. The frame's last
 beat is then marked errored and the underrun is counted once for the frame. The
 frame continues with the missing words when they arrive.
 
 A MAC that takes beats faster than line rate, or that stalls, never causes an
-underrun by itself. A beat held for two cycles was presented at least two
-cycles before its take, so the restart removes no lead that a line-rate writer
-needs. An egress that falls behind line rate, for example behind a scheduled
-writer slower than line rate, is caught whatever the pattern of
-``m_axis_tready_i``, as long as the MAC holds no beat for two cycles or more.
-A MAC that holds every beat that long takes at most one beat in three cycles,
-which is slower than line rate.
+underrun by itself. A restart can only make beats due later, so it never
+removes lead that a line-rate writer needs. An egress that falls behind line
+rate, for example behind a scheduled writer slower than line rate, is caught
+whatever the pattern of ``m_axis_tready_i``, as long as the MAC holds no beat
+for two cycles or more. A MAC that holds every beat that long takes at most
+one beat in three cycles, which is slower than line rate.
 
 Gate
 ----
