@@ -135,6 +135,9 @@ package mtm_tb_pkg;
     int slow_beat = -1;
     int slow_word_ps = WordPs;
 
+    // the cycle in which each beat is accepted, in place of the line timing when it is set
+    longint accept_at[$];
+
     // source port and identifier are placed in bytes 0 to 5
     function new(int src, portmap_t dest, bit cls, int stream, int length);
       this.id = next_id++;
@@ -345,6 +348,9 @@ package mtm_tb_pkg;
     bit stalled;
     bit force_beat;
 
+    // the cycle in which the beat of this step is accepted
+    longint cycle;
+
     bit valid;
     word_t data;
     keep_t keep;
@@ -365,9 +371,61 @@ package mtm_tb_pkg;
       return current == null && queue.size() == 0;
     endfunction
 
+    function void beat_out();
+      valid = 1;
+      current.beat(beat_index, data, keep, last);
+      user = ing_user_t'($urandom);
+      if (beat_index == 0) begin
+        user.dest = current.dest;
+        user.cls = class_e'(current.cls);
+        user.stream = stream_t'(current.stream);
+      end
+      if (last) user.fcs_error = current.fcs_error;
+    endfunction
+
+    function void idle_out();
+      valid = 0;
+      data  = $urandom;
+      keep  = keep_t'($urandom);
+      last  = 1'($urandom);
+      user  = ing_user_t'($urandom);
+    endfunction
+
+    // beats on the cycles of accept_at
+    function void step_timed();
+      if (current == null) begin
+        if (cycle > queue[0].accept_at[0])
+          mtm_log::error($sformatf("ingress %0d: %0s missed its first cycle %0d", port,
+                                   queue[0].describe(), queue[0].accept_at[0]));
+        if (cycle < queue[0].accept_at[0]) begin
+          idle_out();
+          return;
+        end
+        current = queue.pop_front();
+        beat_index = 0;
+      end
+      if (cycle > current.accept_at[beat_index])
+        mtm_log::error($sformatf("ingress %0d: beat %0d of %0s missed its cycle %0d", port,
+                                 beat_index, current.describe(), current.accept_at[beat_index]));
+      if (cycle < current.accept_at[beat_index]) begin
+        idle_out();
+        return;
+      end
+      beat_out();
+      if (last) current = null;
+      else beat_index++;
+    endfunction
+
     function void step();
       int bytes_last;
       credit += CyclePs;
+      if ((current != null) ? current.accept_at.size() > 0 :
+          queue.size() > 0 && queue[0].accept_at.size() > 0) begin
+        credit = IdleCredit;
+        step_timed();
+        force_beat = 0;
+        return;
+      end
 
       // frame start, a requested phase only ever delays it
       if (current == null) begin
@@ -392,15 +450,7 @@ package mtm_tb_pkg;
       // beat or idle
       if (current != null && (credit >= current.beat_ps(beat_index) || force_beat)) begin
         if (credit < current.beat_ps(beat_index)) credit = current.beat_ps(beat_index);
-        valid = 1;
-        current.beat(beat_index, data, keep, last);
-        user = ing_user_t'($urandom);
-        if (beat_index == 0) begin
-          user.dest = current.dest;
-          user.cls = class_e'(current.cls);
-          user.stream = stream_t'(current.stream);
-        end
-        if (last) user.fcs_error = current.fcs_error;
+        beat_out();
         credit -= current.beat_ps(beat_index);
         if (last) begin
           bytes_last = current.length() - WordBytes * beat_index;
@@ -410,11 +460,7 @@ package mtm_tb_pkg;
           beat_index++;
         end
       end else begin
-        valid = 0;
-        data  = $urandom;
-        keep  = keep_t'($urandom);
-        last  = 1'($urandom);
-        user  = ing_user_t'($urandom);
+        idle_out();
       end
       force_beat = 0;
     endfunction
@@ -471,9 +517,16 @@ package mtm_tb_pkg;
     int stall_for[$];
     int stall_left;
 
-    // due count of Underrun, restarted at the first beat and at a beat held two cycles or more
-    longint due_from;
-    int due_beat;
+    // the hold plan keeps tready low for beat hold_at[i] of the next frame until the beat has been
+    // presented in hold_for[i] cycles, and takes it in the cycle after
+    int hold_at[$];
+    int hold_for[$];
+    longint sampled;
+
+    // due counts of Underrun, started at the first beat and restarted at every beat held two
+    // cycles or more, where a beat is due by the latest cycle that any of them gives
+    longint due_from[$];
+    int due_beat[$];
     longint offer;
 
     // line occupancy of every frame, logged for the gate checks
@@ -519,11 +572,18 @@ package mtm_tb_pkg;
       offer = -1;
       credit = IdleCredit;
       stall_left = 0;
+      hold_at.delete();
+      hold_for.delete();
     endfunction
 
     function void plan_stall(int beat, int cycles);
       stall_at.push_back(beat);
       stall_for.push_back(cycles);
+    endfunction
+
+    function void plan_hold(int beat, int cycles);
+      hold_at.push_back(beat);
+      hold_for.push_back(cycles);
     endfunction
 
     function string describe();
@@ -539,12 +599,35 @@ package mtm_tb_pkg;
       late_beats = 0;
     endfunction
 
+    function longint due_cycle(int beat);
+      longint due = due_from[0] + longint'(due_offset(beat - due_beat[0]));
+      foreach (due_from[i])
+        if (due_from[i] + longint'(due_offset(beat - due_beat[i])) > due)
+          due = due_from[i] + longint'(due_offset(beat - due_beat[i]));
+      return due;
+    endfunction
+
+    // A restart that reaches the due cycle of beat j of an earlier count makes every later beat
+    // due no earlier than that count does, because ceil(a + b) <= ceil(a) + ceil(b), so the
+    // earlier count is dropped.
+    function void restart_due(longint now, int beat);
+      for (int i = due_from.size() - 1; i >= 0; i--) begin
+        if (now >= due_from[i] + longint'(due_offset(beat - due_beat[i]))) begin
+          due_from.delete(i);
+          due_beat.delete(i);
+        end
+      end
+      due_from.push_back(now);
+      due_beat.push_back(beat);
+    endfunction
+
     function mtm_egress_frame sample (longint now, bit tvalid, word_t tdata, keep_t tkeep,
                                       bit tlast, egr_user_t tuser);
       mtm_egress_frame done;
       longint due;
       int beat;
       done = null;
+      sampled = now;
       if (tvalid && !busy && first_valid < 0) first_valid = now;
 
       // a beat presented after its due cycle is an underrun, whatever the MAC does
@@ -552,7 +635,7 @@ package mtm_tb_pkg;
         offer = now;
         if (busy) begin
           beat = current.words.size();
-          due  = due_from + longint'(due_offset(beat - due_beat));
+          due  = due_cycle(beat);
           current.offered.push_back(now);
           if (now > due) begin
             current.late_beats++;
@@ -572,8 +655,9 @@ package mtm_tb_pkg;
           current.first_valid = first_valid;
           current.late_beats = 0;
           current.offered.push_back(offer);
-          due_from = now;
-          due_beat = 0;
+          due_from.delete();
+          due_beat.delete();
+          restart_due(now, 0);
           line_entry.first_valid = first_valid;
           line_entry.first_taken = now;
           line_entry.free_ps = line_free_ps;
@@ -582,8 +666,7 @@ package mtm_tb_pkg;
           if (random_phase && credit >= IdleCredit)
             credit = WordPs + int'($urandom_range(0, CyclePs - 1));
         end else if (offer < now - 1) begin
-          due_from = now;
-          due_beat = current.words.size();
+          restart_due(now, current.words.size());
         end
         offer = -1;
         current.taken.push_back(now);
@@ -606,6 +689,8 @@ package mtm_tb_pkg;
           first_valid = -1;
           stall_at.delete();
           stall_for.delete();
+          hold_at.delete();
+          hold_for.delete();
         end else begin
           credit -= WordPs;
         end
@@ -626,6 +711,14 @@ package mtm_tb_pkg;
       if (stall_left > 0) begin
         ready = 0;
         stall_left--;
+      end
+      if (hold_at.size() > 0 && (busy ? current.words.size() : 0) == hold_at[0]) begin
+        if (offer >= 0 && sampled - offer + 1 >= longint'(hold_for[0])) begin
+          void'(hold_at.pop_front());
+          void'(hold_for.pop_front());
+        end else begin
+          ready = 0;
+        end
       end
     endfunction
   endclass
@@ -3011,6 +3104,7 @@ package mtm_tb_pkg;
         if (traffic[p] != null && traffic[p].has_next() && ingress[p].queue.size() == 0)
           ingress[p].queue.push_back(traffic[p].next());
         if (launch && burst_after_reset) ingress[p].force_beat = 1;
+        ingress[p].cycle = now + 1;
         ingress[p].step();
         egress[p].step();
       end

@@ -297,6 +297,13 @@
     offers = '{100, 102, 107, 110};
     takes = '{100, 104, 107, 110};
     rule_trace("two-cycle hold", offers, takes, 1, 3, 109);
+
+    // beats 0 to 5 a cycle apart, beat 5 held in 105 and 106 and taken in 107: the restart
+    // gives 110 and 112 for beats 6 and 7, below 113 and 115 of the first count, which stay
+    offers = '{100, 101, 102, 103, 104, 105, 113, 115, 118};
+    takes = offers;
+    takes[5] = 107;
+    rule_trace("restart below the count", offers, takes, 1, 8, 117);
   endfunction
 
   // A frame presented at the pace of its writer or of the ring, to a MAC that takes every beat
@@ -376,6 +383,305 @@
     ring_finish();
   endtask
 
+  // restart trials
+
+  localparam int LeadStream = 5;
+  localparam int LeadBeat = 100;
+  localparam int LeadFirstStream = 8;
+  localparam int LeadWriter = 0;
+  localparam int LeadMac = 1;
+
+  // A scheduled frame is reserved in the cycle after its first ingress beat and presents its first
+  // beat ten cycles after the reservation.
+  localparam int LeadStart = 1 + 10;
+
+  int lead_trials[2];
+  int lead_failed[2];
+  int lead_replaced[2];
+  int lead_holds[3];
+
+  // ingress cycle of beat k after the first beat, never later than ceil(2.048 k) and earlier by
+  // 4 - delay[k]
+  function automatic void lead_offsets(int delay[$], output longint offsets[$]);
+    longint at;
+    offsets.delete();
+    offsets.push_back(0);
+    for (int k = 1; k < delay.size(); k++) begin
+      at = longint'(due_offset(k) + delay[k] - 4);
+      offsets.push_back((at > offsets[k-1] + 1) ? at : offsets[k-1] + 1);
+    end
+  endfunction
+
+  function automatic int lead_delay(int k);
+    if (k < 20) return 4;
+    if (k < 60) return 4 - (k - 20) / 10;
+    if (k <= LeadBeat) return 0;
+    return ((k - 96) / 5 < 4) ? (k - 96) / 5 : 4;
+  endfunction
+
+  // Late beats if a restart replaced the due cycles instead of raising them. A trial in which
+  // this finds late beats tells the two readings of Underrun apart.
+  function automatic int replaced_late(mtm_egress_frame out, output int first);
+    longint from = out.taken[0];
+    int base = 0;
+    int late = 0;
+    first = -1;
+    for (int k = 1; k < out.offered.size(); k++) begin
+      if (out.offered[k] > from + longint'(due_offset(k - base))) begin
+        late++;
+        if (first < 0) first = k;
+      end
+      if (out.taken[k] - out.offered[k] >= 2) begin
+        from = out.taken[k];
+        base = k;
+      end
+    end
+    return late;
+  endfunction
+
+  function automatic bit lead_intact(mtm_frame frame, mtm_egress_frame out);
+    int bytes = 0;
+    if (out.words.size() != frame.beats()) return 0;
+    foreach (out.words[k]) begin
+      for (int b = 0; b < WordBytes; b++) begin
+        if (!out.keeps[k][b]) continue;
+        if (bytes >= frame.length() || out.words[k][8*b+:8] != frame.data[bytes]) return 0;
+        bytes++;
+      end
+    end
+    return bytes == frame.length();
+  endfunction
+
+  // One restart trial against the specification and the model. The frame must arrive intact,
+  // present its first beat LeadStart cycles after its first ingress beat, and leave without a
+  // late beat, an errored mark or an underrun count. With held set, beat held must be taken two
+  // cycles after it is presented and every other beat in the cycle it is presented.
+  function automatic void lead_check(int mode, mtm_frame frame, mtm_egress_frame out,
+                                     int held, int underrun, int frames_out, string stimulus);
+    mtm_expect e = find(frame);
+    bit failed = 0;
+    bit errored;
+    int replaced;
+    int first;
+    int waited;
+    int holds[3] = '{0, 0, 0};
+    longint c;
+    string line;
+
+    lead_trials[mode]++;
+    if (out == null || e == null || mtm_ref_model::frame_id(out.words) != frame.id) begin
+      mtm_log::error($sformatf("restart trial: %0s, %0s not sent", stimulus, frame.describe()));
+      lead_failed[mode]++;
+      return;
+    end
+    c = e.first_cycle;
+    errored = out.users[out.users.size()-1].errored;
+    replaced = replaced_late(out, first);
+    if (replaced > 0) lead_replaced[mode]++;
+    foreach (out.offered[k]) begin
+      waited = int'(out.taken[k] - out.offered[k]);
+      holds[(waited < 2) ? waited : 2]++;
+      if (held >= 0 && waited != ((k == held) ? 2 : 0)) failed = 1;
+    end
+    foreach (holds[i]) lead_holds[i] += holds[i];
+
+    if (frame.accept_at.size() > 0 && c != frame.accept_at[0]) failed = 1;
+    if (!lead_intact(frame, out) || out.offered[0] != c + LeadStart) failed = 1;
+    if (errored || out.late_beats != 0 || underrun != 0 || frames_out != 1) failed = 1;
+
+    line = $sformatf(
+        "%0s, %0s to egress %0d, first ingress beat c = %0d: first beat presented c+%0d (rule c+%0d)",
+        stimulus, frame.describe(), out.port, c, out.offered[0] - c, LeadStart);
+    if (held >= 0 && held < out.offered.size())
+      line = {line, $sformatf(", beat %0d accepted c+%0d presented c+%0d taken c+%0d", held,
+                              (frame.accept_at.size() > held) ? frame.accept_at[held] - c : -1,
+                              out.offered[held] - c, out.taken[held] - c)};
+    line = {line, $sformatf(", %0d beats taken at once, %0d after one cycle, %0d after more, intact %0b",
+                            holds[0], holds[1], holds[2], lead_intact(frame, out))};
+    line = {line, $sformatf("; errored %0b, underrun count %0d, frame_out count %0d, %0s",
+                            errored, underrun, frames_out, out.late_text())};
+    line = {line, (replaced > 0) ?
+                $sformatf("; a replaced count finds %0d beats late from beat %0d", replaced, first) :
+                "; a replaced count finds no beat late"};
+    if (failed) begin
+      lead_failed[mode]++;
+      mtm_log::error({"restart trial failed: ", line});
+    end else begin
+      $display("restart trial passed: %0s", line);
+    end
+  endfunction
+
+  // Stream 5 of 1522 bytes, one frame of 800 bytes from ingress 0 to egress 1 with beat k
+  // accepted lead_offsets() cycles after beat 0, and the MAC of egress 1 holding beat 100 for two
+  // cycles. The writer is four cycles ahead of line rate at beat 100 and back on it from beat
+  // 116.
+  task automatic test_restart_lead();
+    mtm_frame frame;
+    mtm_egress_frame out;
+    int delay[$];
+    longint offsets[$];
+    longint base;
+    int underrun[2];
+    int frames_out[2];
+    int sent;
+    int first;
+
+    mtm_log::max_errors = 200;
+    env.model.no_loss = 1;
+    set_stream(LeadStream, 1'b1, MaxFrameBytes);
+    wait_cycles(20);
+    read_counter(1'b1, 1, CntUnderrun, underrun[0]);
+    read_counter(1'b1, 1, CntFrameOut, frames_out[0]);
+    sent = env.egress[1].frames_out;
+    env.egress[1].fast = 1;
+    env.egress[1].plan_hold(LeadBeat, 2);
+
+    base = env.now;
+    frame = send(0, port_bit(1), 1'b1, LeadStream, 800);
+    for (int k = 0; k < frame.beats(); k++) delay.push_back(lead_delay(k));
+    lead_offsets(delay, offsets);
+    foreach (offsets[k]) frame.accept_at.push_back(base + 50 + offsets[k]);
+    env.model.directive[frame.id] = MustDeliver;
+
+    while (env.egress[1].frames_out == sent && env.now - base < 5000) @(posedge clk);
+    read_counter(1'b1, 1, CntUnderrun, underrun[1]);
+    read_counter(1'b1, 1, CntFrameOut, frames_out[1]);
+    out = (env.egress[1].frames_out > sent) ? env.egress[1].last_frame : null;
+    lead_check(0, frame, out, LeadBeat, underrun[1] - underrun[0], frames_out[1] - frames_out[0],
+               "restart lead");
+    if (out != null && replaced_late(out, first) == 0)
+      mtm_log::error("restart lead: the trial finds no beat late under a replaced count either");
+
+    drain();
+    check_counters();
+    $display("restart_lead: %0d trials, %0d failed", lead_trials[0], lead_failed[0]);
+  endtask
+
+  // One round of the random restart trials, one frame from every ingress port p to egress
+  // (p + shift) mod N, each on a stream of its own and started up to 40 cycles apart. In the
+  // writer mode the ingress is up to four cycles ahead of line rate, by a delay that moves at
+  // most one cycle a beat, and the egress MAC takes every beat at once except one held two
+  // cycles. The held beat is one after which the writer falls back most towards line rate, where
+  // a restart from the take has the least lead. In the MAC mode the writers keep line rate at a
+  // random phase and the MACs drop tready at random.
+  task automatic lead_round(int mode);
+    mtm_frame frames[NumPorts];
+    int dest[NumPorts];
+    int held[NumPorts];
+    int sent[NumPorts];
+    int underrun[2][NumPorts];
+    int frames_out[2][NumPorts];
+    string stimulus[NumPorts];
+    int shift = $urandom_range(1, NumPorts - 1);
+    int delay[$];
+    longint offsets[$];
+    int candidates[$];
+    longint base;
+    longint start;
+    int rise[$];
+    int later;
+    int most;
+    int phase;
+    int next;
+    bit done;
+    mtm_egress_mac mac;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      dest[p] = (p + shift) % NumPorts;
+      read_counter(1'b1, dest[p], CntUnderrun, underrun[0][dest[p]]);
+      read_counter(1'b1, dest[p], CntFrameOut, frames_out[0][dest[p]]);
+      sent[p] = env.egress[dest[p]].frames_out;
+    end
+
+    base = env.now;
+    for (int p = 0; p < NumPorts; p++) begin
+      delay.delete();
+      offsets.delete();
+      candidates.delete();
+      start = base + 20 + longint'($urandom_range(0, 40));
+      mac = env.egress[dest[p]];
+      frames[p] = send(p, port_bit(dest[p]), 1'b1, LeadFirstStream + p,
+                       random_length(400, MaxFrameBytes));
+      env.model.directive[frames[p].id] = MustDeliver;
+      mac.fast = 1;
+      held[p] = -1;
+      if (mode == LeadWriter) begin
+        mac.backpressure_percent = 0;
+        delay.push_back($urandom_range(0, 4));
+        for (int k = 1; k < frames[p].beats(); k++) begin
+          next = delay[k-1] + int'($urandom_range(0, 2)) - 1;
+          delay.push_back((next < 0) ? 0 : (next > 4) ? 4 : next);
+        end
+        lead_offsets(delay, offsets);
+        rise.delete();
+        for (int k = 0; k < frames[p].beats(); k++) rise.push_back(0);
+        later = delay[frames[p].beats()-1];
+        for (int k = frames[p].beats() - 2; k >= 1; k--) begin
+          rise[k] = later - delay[k];
+          if (delay[k] > later) later = delay[k];
+        end
+        most = 0;
+        for (int k = 1; k < frames[p].beats() - 20; k++) if (rise[k] > most) most = rise[k];
+        for (int k = 1; k < frames[p].beats() - 20; k++) if (rise[k] == most) candidates.push_back(k);
+        held[p] = candidates[$urandom_range(0, candidates.size() - 1)];
+        mac.plan_hold(held[p], 2);
+        stimulus[p] = $sformatf("writer delay %0d at the held beat, rising by %0d after it",
+                                delay[held[p]], most);
+      end else begin
+        phase = $urandom_range(0, 124);
+        mac.backpressure_percent = $urandom_range(10, 40);
+        for (int k = 0; k < frames[p].beats(); k++)
+          offsets.push_back(longint'((256 * k - phase + 124) / 125));
+        stimulus[p] = $sformatf("line-rate writer at phase %0d/125, tready low %0d%%", phase,
+                                mac.backpressure_percent);
+      end
+      foreach (offsets[k]) frames[p].accept_at.push_back(start + offsets[k]);
+    end
+
+    do begin
+      @(posedge clk);
+      done = 1;
+      for (int p = 0; p < NumPorts; p++) done &= env.egress[dest[p]].frames_out > sent[p];
+    end while (!done && env.now - base < 10000);
+    for (int p = 0; p < NumPorts; p++) begin
+      env.egress[dest[p]].backpressure_percent = 0;
+      read_counter(1'b1, dest[p], CntUnderrun, underrun[1][dest[p]]);
+      read_counter(1'b1, dest[p], CntFrameOut, frames_out[1][dest[p]]);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      mac = env.egress[dest[p]];
+      lead_check(mode, frames[p], (mac.frames_out > sent[p]) ? mac.last_frame : null, held[p],
+                 underrun[1][dest[p]] - underrun[0][dest[p]],
+                 frames_out[1][dest[p]] - frames_out[0][dest[p]],
+                 {(mode == LeadWriter) ? "writer ahead" : "MAC stalls", ", ", stimulus[p]});
+    end
+    wait_cycles(20);
+  endtask
+
+  task automatic test_restart_lead_random();
+    int rounds = 20;
+    string names[2] = '{"writer ahead, one beat held two cycles", "line-rate writer, random tready"};
+
+    void'($value$plusargs("rounds=%d", rounds));
+    mtm_log::max_errors = 1 << 30;
+    env.model.no_loss = 1;
+    for (int p = 0; p < NumPorts; p++) set_stream(LeadFirstStream + p, 1'b1, MaxFrameBytes);
+    wait_cycles(20);
+    for (int mode = LeadWriter; mode <= LeadMac; mode++) begin
+      lead_holds = '{0, 0, 0};
+      for (int r = 0; r < rounds; r++) lead_round(mode);
+      $display("restart_lead_random, %0s: %0d frames, %0d failed, %0d in which a replaced count finds a late beat; beats taken at once %0d, after one cycle %0d, after two or more %0d",
+               names[mode], lead_trials[mode], lead_failed[mode], lead_replaced[mode],
+               lead_holds[0], lead_holds[1], lead_holds[2]);
+      if (mode == LeadMac && (lead_holds[1] == 0 || lead_holds[2] == 0))
+        mtm_log::error("restart_lead_random: the MACs held no beat for one cycle or none for two");
+    end
+    drain();
+    check_counters();
+    $display("restart_lead_random: %0d frames, %0d failed", lead_trials[0] + lead_trials[1],
+             lead_failed[0] + lead_failed[1]);
+  endtask
+
   task automatic test_stall(string name);
     case (name)
       "stall_cases": test_stall_cases();
@@ -383,6 +689,8 @@
       "stall_unicast": test_stall_sweep(StallUnicast);
       "stall_sched": test_stall_sweep(StallSched);
       "underrun_rule": test_underrun_rule();
+      "restart_lead": test_restart_lead();
+      "restart_lead_random": test_restart_lead_random();
       default: $fatal(1, "unknown test %0s", name);
     endcase
   endtask

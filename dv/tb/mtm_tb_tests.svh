@@ -914,7 +914,8 @@
       test_ring(name);
       "sched_fit": test_sched_fit();
       "sched_fit_random": test_sched_fit_random();
-      "stall_cases", "stall_ring", "stall_unicast", "stall_sched", "underrun_rule":
+      "stall_cases", "stall_ring", "stall_unicast", "stall_sched", "underrun_rule",
+          "restart_lead", "restart_lead_random":
       test_stall(name);
       default: test_gate(name);
     endcase
