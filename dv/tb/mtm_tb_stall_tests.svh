@@ -562,8 +562,9 @@
   // writer mode the ingress is up to four cycles ahead of line rate, by a delay that moves at
   // most one cycle a beat, and the egress MAC takes every beat at once except one held two
   // cycles. The held beat is one after which the writer falls back most towards line rate, where
-  // a restart from the take has the least lead. In the MAC mode the writers keep line rate at a
-  // random phase and the MACs drop tready at random.
+  // a restart from the take has the least lead, and of those the one with the longest run of
+  // beats at the same delay before it, so that the egress has caught up with the writer. In the
+  // MAC mode the writers keep line rate at a random phase and the MACs drop tready at random.
   task automatic lead_round(int mode);
     mtm_frame frames[NumPorts];
     int dest[NumPorts];
@@ -579,8 +580,10 @@
     longint base;
     longint start;
     int rise[$];
+    int steady[$];
     int later;
     int most;
+    int longest;
     int phase;
     int next;
     bit done;
@@ -620,13 +623,21 @@
           rise[k] = later - delay[k];
           if (delay[k] > later) later = delay[k];
         end
+        steady.delete();
+        steady.push_back(0);
+        for (int k = 1; k < frames[p].beats(); k++)
+          steady.push_back((delay[k] == delay[k-1]) ? steady[k-1] + 1 : 0);
         most = 0;
+        longest = 0;
         for (int k = 1; k < frames[p].beats() - 20; k++) if (rise[k] > most) most = rise[k];
-        for (int k = 1; k < frames[p].beats() - 20; k++) if (rise[k] == most) candidates.push_back(k);
+        for (int k = 1; k < frames[p].beats() - 20; k++)
+          if (rise[k] == most && steady[k] > longest) longest = steady[k];
+        for (int k = 1; k < frames[p].beats() - 20; k++)
+          if (rise[k] == most && steady[k] == longest) candidates.push_back(k);
         held[p] = candidates[$urandom_range(0, candidates.size() - 1)];
         mac.plan_hold(held[p], 2);
-        stimulus[p] = $sformatf("writer delay %0d at the held beat, rising by %0d after it",
-                                delay[held[p]], most);
+        stimulus[p] = $sformatf("writer delay %0d at the held beat for %0d beats, rising by %0d after it",
+                                delay[held[p]], longest + 1, most);
       end else begin
         phase = $urandom_range(0, 124);
         mac.backpressure_percent = $urandom_range(10, 40);
