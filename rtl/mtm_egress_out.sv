@@ -64,6 +64,10 @@ module mtm_egress_out
   logic m_held;
   logic wire_restart;
   logic underrun_now;
+  rsv_t step_due;
+  logic [PhaseW-1:0] step_phase;
+  rsv_t take_count;
+  logic restart_keep;
 
   assign out_free = !m_tvalid_q || m_tready_i;
   assign tx_start_now = m_tvalid_q && m_tready_i && m_first_q;
@@ -82,29 +86,40 @@ module mtm_egress_out
   assign underrun_now = wire_q && !m_tvalid_q && (wire_taken_q < wire_due_q);
   assign out_underrun_d = !first_i && (out_underrun_q || underrun_now);
 
-  // beats due on the wire
+  // due count after this cycle's step
   always_comb begin
     logic [PhaseW:0] phase_sum;
-    wire_d = wire_q;
-    wire_taken_d = wire_taken_q;
-    wire_due_d = wire_due_q;
-    wire_phase_d = wire_phase_q;
-    phase_sum = {1'b0, wire_phase_q} + (PhaseW + 1)'(PaceStep);
+    step_due   = wire_due_q;
+    step_phase = wire_phase_q;
+    phase_sum  = {1'b0, wire_phase_q} + (PhaseW + 1)'(PaceStep);
     if (wire_q) begin
-      wire_phase_d = phase_sum[PhaseW-1:0];
+      step_phase = phase_sum[PhaseW-1:0];
       if (phase_sum[PhaseW] && (wire_due_q != '1)) begin
-        wire_due_d = wire_due_q + 1'b1;
+        step_due = wire_due_q + 1'b1;
       end
     end
+  end
+
+  // A MAC ahead of the due count would move every later due cycle earlier by restarting it, so a
+  // restart after the first beat keeps the running count when that one is behind. Both counts
+  // advance by PaceStep a cycle, so the smaller stays the smaller.
+  assign take_count   = m_first_q ? rsv_t'(1) : wire_taken_q + 1'b1;
+  assign restart_keep = !m_first_q && ({step_due, step_phase} < {take_count, PhaseW'(PaceStep)});
+
+  // beats due on the wire
+  always_comb begin
+    wire_d = wire_q;
+    wire_taken_d = wire_taken_q;
+    wire_due_d = step_due;
+    wire_phase_d = step_phase;
     if (m_tvalid_q && m_tready_i) begin
-      wire_taken_d = wire_taken_q + 1'b1;
+      wire_taken_d = take_count;
       if (m_tlast_q) begin
         wire_d = 1'b0;
       end
     end
-    if (wire_restart) begin
-      wire_taken_d = m_first_q ? rsv_t'(1) : wire_taken_q + 1'b1;
-      wire_due_d   = wire_taken_d;
+    if (wire_restart && !restart_keep) begin
+      wire_due_d   = take_count;
       wire_phase_d = PhaseW'(PaceStep);
     end
     if (tx_start_now) begin
@@ -223,7 +238,10 @@ module mtm_egress_out
   `MTM_ASSERT(a_restart_two_holds, m_tvalid_o && m_tready_i && !m_first_q |-> wire_restart == ($past
                                    (m_held) && $past(m_held, 2)))
 
-  // nothing is due just after a restart
+  // nothing is due just after a restart, and a restart after the first beat never makes a beat
+  // due earlier
   `MTM_ASSERT(a_restart_not_due, wire_restart |=> !underrun_o ##1 !underrun_o)
+  `MTM_ASSERT(a_restart_not_earlier,
+              wire_restart && !m_first_q |-> {wire_due_d, wire_phase_d} <= {step_due, step_phase})
 
 endmodule
