@@ -175,6 +175,7 @@ module tb_mtm_egress;
   bit wire_underrun;
   int model_underrun;
   int last_tx_start;
+  int restarts_kept;
   bit query_prev;
   bit query_prev2;
   bit fits_prev;
@@ -1119,8 +1120,9 @@ module tb_mtm_egress;
     if (m_tlast != last) $fatal(1, "frame %0d beat %0d: tlast %0b", f.id, beat_index, m_tlast);
     if (m_tkeep != keep) $fatal(1, "frame %0d beat %0d: tkeep %b", f.id, beat_index, m_tkeep);
     if (int'(m_tuser.itime) != f.itime) $fatal(1, "frame %0d: itime %0d", f.id, m_tuser.itime);
-    // beat k is due by t + ceil(2.048 (k - j)) from the take in cycle t of the first beat or of
-    // a beat j held in both cycles before
+    // beat k is due by s + ceil(2.048 k) from the take of the first beat in cycle s; the take in
+    // cycle t of a beat j held in both cycles before makes it due by t + ceil(2.048 (k - j))
+    // when that is later
     if (beat_index == 1) begin
       wire_start = cycle;
       wire_base = 0;
@@ -1129,8 +1131,16 @@ module tb_mtm_egress;
       wire_busy = 1'b1;
       last_tx_start = cycle;
     end else if (mac_held_cycles >= 2) begin
-      wire_start = cycle;
-      wire_base  = beat_index - 1;
+      int held_count;
+      int running_count;
+      held_count = 256 * (beat_index - 1);
+      running_count = 256 * wire_base + 125 * (cycle - wire_start);
+      if (held_count < running_count) begin
+        wire_start = cycle;
+        wire_base  = beat_index - 1;
+      end else if (held_count > running_count) begin
+        restarts_kept++;
+      end
     end
     wire_taken++;
     if (last) begin
@@ -1549,6 +1559,79 @@ module tb_mtm_egress;
       frames++;
     end
     $display("two-cycle hold behind a line-rate writer: %0d scheduled frames", frames);
+  endtask
+
+  // Ingress word k of the frame is written at c0 + off(k) + 3, with off(0) = 0 and
+  // off(k) = max(off(k - 1) + 1, ceil(2.048 k) + delay[k] - 4), so a delay of 4 is line rate from
+  // the first word and a smaller one runs ahead of it.
+  function automatic void deliver_ahead(frame_c f, int delay[$]);
+    int off;
+    off = -1;
+    foreach (f.data_write[k]) begin
+      int at;
+      at = (256 * k + 124) / 125 + delay[k] - 4;
+      if (at < off + 1) at = off + 1;
+      off = at;
+      f.data_write[k] = f.c0 + off + 3;
+    end
+    f.last_write = f.data_write[f.data_write.size()-1];
+    f.rewrite = f.last_write + 1;
+  endfunction
+
+  // A writer ahead of line rate and a MAC that takes every beat at once, except beat 100 held
+  // two cycles. The MAC is then ahead of the due count of the first beat, and its restart must
+  // not make the later beats due any earlier.
+  task automatic test_hold_ahead();
+    frame_c f;
+    int c0;
+    int delay[$];
+    int kept;
+    kept = restarts_kept;
+    c0 = cycle + 3;
+    f  = plan_sched(c0, 800, 1522, 0, 0, 1'b0, 0, 0);
+    for (int k = 0; k < 200; k++) begin
+      if (k < 20) delay.push_back(4);
+      else if (k < 60) delay.push_back(4 - (k - 20) / 10);
+      else if (k <= 100) delay.push_back(0);
+      else delay.push_back(((k - 96) / 5 < 4) ? (k - 96) / 5 : 4);
+    end
+    deliver_ahead(f, delay);
+    stall_case(f, StartExact, c0 + int'(CtLatency), 100, 2, -1, 0);
+    if (restarts_kept != kept + 1) $fatal(1, "frame %0d: the MAC was not ahead at its restart", f.id);
+    $display("writer ahead of line rate: first beat in cycle c0 + %0d, beat 100 taken in c0 + %0d",
+             f.first_valid - c0, stall_from[0] + 2 - c0);
+  endtask
+
+  // random lengths, a delivery delay that wanders between 0 and 4 cycles by at most one a word,
+  // and one beat held two cycles behind an otherwise fast MAC
+  task automatic test_hold_ahead_random(int frames);
+    int kept;
+    kept = restarts_kept;
+    for (int i = 0; i < frames; i++) begin
+      frame_c f;
+      int c0;
+      int len;
+      int words;
+      int delay[$];
+      int d;
+      len = 200 + int'($urandom_range(1300));
+      words = (len + 3) / 4;
+      c0 = cycle + 3;
+      f = plan_sched(c0, len, 1522, 0, 0, 1'b0, 0, 0);
+      d = int'($urandom_range(4));
+      for (int k = 0; k < words; k++) begin
+        d += int'($urandom_range(2)) - 1;
+        if (d < 0) d = 0;
+        if (d > 4) d = 4;
+        delay.push_back(d);
+      end
+      deliver_ahead(f, delay);
+      stall_case(f, StartExact, c0 + int'(CtLatency), 20 + int'($urandom_range(words - 40)), 2, -1,
+                 0);
+    end
+    $display("writer ahead of line rate, one beat held two cycles: %0d scheduled frames, %0d of them ahead of the due count at the restart",
+             frames, restarts_kept - kept);
+    if (restarts_kept == kept) $fatal(1, "no MAC ahead of the due count at its restart");
   endtask
 
   // A ring frame stored whole has beat 21 held over two rotations of lengths. A shorter frame then
@@ -2283,6 +2366,8 @@ module tb_mtm_egress;
     test_stall();
     test_slow_patterned_mac();
     test_two_cycle_hold();
+    test_hold_ahead();
+    test_hold_ahead_random(40);
     test_query();
     test_reopen_race();
     test_pool_follow();
