@@ -162,7 +162,6 @@ module mtm_egress
       .be_read_evt_o   (be_read_evt_o),
       .sched_open_i    (gate_status_i.sched_open),
       .fifo_count_i    (fifo_count),
-      .fifo_pop_i      (fifo_pop),
       .flush_i         (flush),
       .drop_i          (be_drop),
       .start_i         (out_start),

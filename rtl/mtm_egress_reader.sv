@@ -25,7 +25,6 @@ module mtm_egress_reader
     output be_read_evt_t                   be_read_evt_o,
     input  logic                           sched_open_i,
     input  logic         [ FifoCountW-1:0] fifo_count_i,
-    input  logic                           fifo_pop_i,
     input  logic                           flush_i,
     input  logic                           drop_i,
     input  logic                           start_i,
@@ -113,7 +112,6 @@ module mtm_egress_reader
   logic data_back;
   logic [1:0] inflight;
   logic fifo_room;
-  logic ring_room;
   logic head_match;
   logic sched_avail;
   logic sched_waiting;
@@ -182,11 +180,6 @@ module mtm_egress_reader
   end
 
   assign fifo_room = (FifoCountW'(fifo_count_i) + FifoCountW'(inflight)) < FifoCountW'(FifoDepth);
-
-  // A ring read may use the place of the word that moves to the output register in the same
-  // cycle. A declined offer costs a whole rotation, and the take that ends a MAC stall must not
-  // lose the offer that follows it.
-  assign ring_room = fifo_room || fifo_pop_i;
   assign head_match = head_status_i.valid && (head_status_i.base == rd_base_q) &&
       (rd_cls_q == ClassScheduled) && (rd_state_q != RdIdle);
   assign sched_avail = vpos_ahead(sched_frontier_i, read_ptr_q[ClassScheduled]);
@@ -471,7 +464,7 @@ module mtm_egress_reader
       .ref_i          (rd_data_i),
       .hdr_back_i     (ring_hdr_back),
       .hdr_i          (rd_data_i),
-      .fifo_room_i    (ring_room),
+      .fifo_room_i    (fifo_room),
       .flush_i        (flush_i),
       .drop_i         (drop_i),
       .started_i      (ring_started),
