@@ -823,22 +823,23 @@ Read-ahead of a stalled MAC
 
 Each egress holds the data words it has read in a buffer of 16 words, in front
 of the beat it presents at its port. A data word counts in the buffer from the
-cycle its read is issued. The egress issues a data read, for a frame of either
-class and for a ring frame alike, only while the buffer holds fewer than 16
-words. For ring reads, a word leaves the buffer in the cycle it moves to the
-output register. While the MAC holds ``m_axis_tready_i`` low, the egress
-therefore reads at most 17 data words beyond the last beat the MAC has taken:
-the presented beat and 16 buffered words, counted over the frame being read
-and the frame before it. Header words and reference words are not counted. It
-may reach this bound while the MAC stalls.
+cycle its read is issued up to and including the cycle it moves to the output
+register. The egress issues a data read, for a frame of either class and for a
+ring frame alike, only while the buffer holds fewer than 16 words. A read is
+therefore never issued in a cycle in which the MAC takes a beat from a full
+buffer, and a ring offer of that cycle is declined. While the MAC holds
+``m_axis_tready_i`` low, the egress reads at most 17 data words beyond the
+last beat the MAC has taken: the presented beat and 16 buffered words, counted
+over the frame being read and the frame before it. Header words and reference
+words are not counted. It may reach this bound while the MAC stalls.
 
 The descriptor bit and the release position do not wait for the MAC. A ring
-frame of at most 17 data words (68 bytes or less) can therefore be read
-completely, its descriptor bit cleared and its reference passed by the release
-position while the MAC still holds its first beat. In the same way the release
-position of a best-effort queue passes a unicast frame whose last read has been
-issued and whose first beat has been presented, and a pool segment that held
-only such frames can be released while the MAC stalls.
+frame whose data words fit within this bound (68 bytes or less) can therefore
+be read completely, its descriptor bit cleared and its reference passed by the
+release position while the MAC still holds its first beat. In the same way the
+release position of a best-effort queue passes a unicast frame whose last read
+has been issued and whose first beat has been presented, and a pool segment
+that held only such frames can be released while the MAC stalls.
 
 Scheduled frames
 ^^^^^^^^^^^^^^^^
