@@ -921,3 +921,101 @@ not a fault of the specification.
        order of the cycle in which it is reserved.
      - Top-level tests ``latency`` and ``latency_gated`` (frames back to back
        from one port, none dropped).
+
+Findings on the later-of-two due count and the ring read room
+-------------------------------------------------------------
+
+The ninth review covered three changes: a due-count restart that keeps the
+later of the running count and the count from the take, ring reads that wait
+for buffer room like other reads, and a scheduled latency of 12 cycles that
+was considered for the reservation and not adopted. It searched every
+``m_axis_tready_i`` pattern and start phase of one egress reading a long ring
+frame, with the offer rotation, aligned and unaligned starts, a 16-word buffer
+and 3 to 5 cycles from read issue to presented beat, at R = N and R = N/2 on
+both builds. No pattern gave an underrun. The smallest margin was 6 cycles at
+R = N/2 and 9 at R = N at the frame start, and 7 and 10 after a stall. The
+search found underruns when the buffer was shrunk to 8 words. A line-rate
+scheduled writer that loses up to two writes presents every beat by its due
+cycle after any stall. A restart only makes beats due later, so it adds no
+mark. The 17-word bound, the pace of 125/256 of a beat a cycle and the
+descriptor counts were recomputed and hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 50
+     - Without the same-cycle room of ring reads, the text no longer said
+       when a word leaves the read-ahead buffer. A ring frame of 17 data
+       words whose last offer is declined while the MAC holds the first beat
+       clears its descriptor bit either 2 or 17 cycles after the first beat
+       moves on, depending on the reading, which decides a later multicast
+       frame's ring_drop.
+     - medium
+     - Read-ahead of a stalled MAC states that a word counts up to and
+       including the cycle it moves to the output register, so its room can
+       be used from the next cycle, and that a ring offer of a cycle in which
+       the MAC takes a beat from a full buffer is declined.
+     - Top-level tests ``ring_readahead``, ``stall_ring`` at R = N and
+       R = N/2 and ``stall_unicast``, both builds; ``unit_egress``.
+   * - 51
+     - The cycle in which a scheduled data word is written after its ingress
+       beat, and the read-to-beat latency, are not given. For a writer close
+       to line rate (a 64-byte frame with a 3-cycle gap before beat 8) the
+       underrun mark depends on them.
+     - medium
+     - None in this version. The word path is not specified as a rule.
+     - Open.
+   * - 52
+     - A scheduled frame behind a best-effort frame read ahead can start up
+       to 16 cycles late, which the latency requirement does not allow. A
+       12-cycle latency would leave no cycle for a put-back.
+     - medium
+     - The latency stays at 11 cycles, as no stage was added to the
+       reservation. The put-back allowance is unchanged.
+     - Listed in the known issues.
+   * - 53
+     - The restart can be read as keeping the smaller count before or after
+       the cycle's own step. Before the step, every two-cycle hold loses one
+       cycle of the count, and a writer at 2.08 cycles a word behind a MAC
+       that holds 11 beats for two cycles is never marked.
+     - low
+     - Underrun gives the rule per beat (the later of the two due cycles).
+       The count after the cycle's step is compared with the count from the
+       take, checked by the assertion ``a_restart_not_earlier``.
+     - Top-level tests ``restart_lead``, ``restart_lead_random`` and the
+       trace "restart below the count" of ``underrun_rule``.
+   * - 54
+     - A hold long enough to wrap the due count would keep a small wrapped
+       value at the restart.
+     - low
+     - None needed: the due count stops at 511 beats, above the 383 of the
+       longest frame, so it never wraps.
+     - No test holds a beat past 511 due beats.
+   * - 55
+     - The cycle in which an underrun is counted is not in the table of
+       count cycles, so a counter read between the missed beat and the last
+       beat has no expected value.
+     - low
+     - None in this version.
+     - Open.
+   * - 56
+     - Underrun said a slow egress is caught whatever the MAC does short of
+       two-cycle holds, but a MAC that holds a beat two cycles whenever the
+       next beat is nearly due hides a writer at 2.2 cycles a word.
+     - low
+     - Underrun notes that occasional two-cycle holds can hide a writer a
+       few percent slower than line rate.
+     - None, a limit of the rule.
+   * - 57
+     - "Has read at least 4 of its data words" in the ring start rule does
+       not say whether the reads were issued or returned, which moves the
+       first beat by up to 3 cycles at R = N/2.
+     - low
+     - None in this version.
+     - Open.
