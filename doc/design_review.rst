@@ -994,7 +994,7 @@ descriptor counts were recomputed and hold.
      - A hold long enough to wrap the due count would keep a small wrapped
        value at the restart.
      - low
-     - None needed: the due count stops at 511 beats, above the 383 of the
+     - None needed: the due count stops at 511 beats, above the 381 beats of the
        longest frame, so it never wraps.
      - No test holds a beat past 511 due beats.
    * - 55
