@@ -167,6 +167,33 @@ module tb_mtm_reserve;
       .ring_status_o   (ring_status)
   );
 
+  // the scheduled reservation alone, against a greedy fit in port order
+  logic                           alone_clk;
+  logic                           alone_rst_n;
+  sched_rsv_req_t [N-1:0]         alone_req;
+  sched_rsv_rsp_t [N-1:0]         alone_rsp;
+  logic           [N-1:0]         alone_free;
+  vpos_t          [N-1:0]         alone_ptr;
+  vpos_t          [N-1:0]         alone_release;
+  logic           [N-1:0]         alone_accept;
+  vpos_t          [N-1:0]         alone_base;
+  vpos_t          [N-1:0]         alone_end;
+  vpos_t          [N-1:0]         alone_ptr_next;
+
+  mtm_reserve_sched u_sched_alone (
+      .clk_i          (alone_clk),
+      .rst_ni         (alone_rst_n),
+      .sched_rsv_req_i(alone_req),
+      .sched_rsv_rsp_o(alone_rsp),
+      .ctx_free_i     (alone_free),
+      .rsv_ptr_i      (alone_ptr),
+      .release_i      (alone_release),
+      .accept_o       (alone_accept),
+      .base_o         (alone_base),
+      .end_o          (alone_end),
+      .rsv_ptr_o      (alone_ptr_next)
+  );
+
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -2646,6 +2673,130 @@ module tb_mtm_reserve;
     drain(3);
   endtask
 
+
+  // Random cycles of the scheduled reservation alone, on few queues with little room, against
+  // a greedy fit in ascending port order. Each cycle is followed by an idle one, so the unit's
+  // own assertions see one-cycle requests.
+  task automatic test_sched_alone();
+    localparam int Rounds = 20000;
+    int after_refusal = 0;
+    int refused = 0;
+    int exact = 0;
+    int crowded = 0;
+    int wrapped = 0;
+    alone_clk = 1'b0;
+    alone_rst_n = 1'b0;
+    alone_req = '0;
+    alone_free = '0;
+    alone_ptr = '0;
+    alone_release = '0;
+    #1;
+    alone_clk = 1'b1;
+    #1;
+    alone_clk = 1'b0;
+    alone_rst_n = 1'b1;
+    #1;
+    for (int round = 0; round < Rounds; round++) begin
+      int queues[4];
+      int spread;
+      int used[N];
+      int placed[N];
+      int words[N];
+      logic [N-1:0] valid;
+      logic [N-1:0] accepted;
+      logic [N-1:0] dropped;
+      int base[N];
+      int count[N];
+
+      spread = $urandom_range(3) == 0 ? 1 : $urandom_range(4, 1);
+      for (int k = 0; k < 4; k++) queues[k] = $urandom_range(N - 1);
+      for (int d = 0; d < N; d++) begin
+        int ptr;
+        case ($urandom_range(3))
+          0: used[d] = $urandom_range(SegWords);
+          1: used[d] = 0;
+          default: used[d] = SegWords - $urandom_range(600);
+        endcase
+        ptr = $urandom_range(7) == 0 ? VposMod - 1 - $urandom_range(400) : $urandom_range(
+            VposMod - 1);
+        alone_ptr[d] = vpos_t'(ptr);
+        alone_release[d] = vpos_t'(wrap(ptr - used[d]));
+        placed[d] = 0;
+        count[d] = 0;
+      end
+      for (int p = 0; p < N; p++) begin
+        int pick = $urandom_range(9);
+        valid[p] = $urandom_range(7) != 0;
+        words[p] = pick < 5 ? $urandom_range(60, 1) : pick < 9 ? $urandom_range(382, 61) :
+            $urandom_range((1 << RsvW) - 1, 383);
+        alone_req[p].valid = valid[p];
+        alone_req[p].dest = port_t'(queues[$urandom_range(spread - 1)]);
+        alone_req[p].words = rsv_t'(valid[p] ? words[p] : $urandom_range((1 << RsvW) - 1));
+        alone_free[p] = $urandom_range(9) != 0;
+      end
+
+      // expected decisions
+      accepted = '0;
+      dropped = '0;
+      for (int p = 0; p < N; p++) begin
+        int d = int'(alone_req[p].dest);
+        if (valid[p] && alone_free[p]) begin
+          count[d]++;
+          if (words[p] <= SegWords - used[d] - placed[d]) begin
+            accepted[p] = 1'b1;
+            base[p] = wrap(int'(alone_ptr[d]) + placed[d]);
+            if (words[p] == SegWords - used[d] - placed[d]) exact++;
+            if (base[p] + words[p] >= VposMod) wrapped++;
+            placed[d] += words[p];
+            if (dropped[d]) after_refusal++;
+          end else begin
+            dropped[d] = 1'b1;
+            refused++;
+          end
+        end
+      end
+      for (int d = 0; d < N; d++) begin
+        if (count[d] >= 8) crowded++;
+      end
+
+      #1;
+      for (int p = 0; p < N; p++) begin
+        expect_that(alone_accept[p] == accepted[p], $sformatf(
+                    "alone round %0d, port %0d accept %b, expected %b", round, p, alone_accept[p],
+                    accepted[p]));
+        if (accepted[p]) begin
+          expect_that(alone_base[p] == vpos_t'(base[p]) && alone_end[p] == vpos_t'(wrap(
+                      base[p] + words[p])), $sformatf(
+                      "alone round %0d, port %0d base %0d end %0d, expected %0d and %0d", round,
+                      p, alone_base[p], alone_end[p], base[p], wrap(base[p] + words[p])));
+        end
+      end
+      for (int d = 0; d < N; d++) begin
+        expect_that(alone_ptr_next[d] == vpos_t'(wrap(int'(alone_ptr[d]) + placed[d])),
+                    $sformatf("alone round %0d, pointer of queue %0d", round, d));
+      end
+
+      alone_clk = 1'b1;
+      #1;
+      alone_clk = 1'b0;
+      for (int p = 0; p < N; p++) begin
+        expect_that(alone_rsp[p].valid == valid[p] && alone_rsp[p].ok == accepted[p], $sformatf(
+                    "alone round %0d, port %0d response", round, p));
+      end
+      alone_req = '0;
+      #1;
+      alone_clk = 1'b1;
+      #1;
+      alone_clk = 1'b0;
+      checks++;
+    end
+    $display(
+        "alone: refused %0d accepted after a refusal %0d exact fits %0d crowded queues %0d wrapped %0d",
+        refused, after_refusal, exact, crowded, wrapped);
+    expect_that(refused > 20000 && after_refusal > 5000 && exact > 200 && crowded > 2000 &&
+                wrapped > 500, "coverage, scheduled reservation alone");
+  endtask
+
   initial begin
     static int thresholds[5] = '{0, 300, ThresholdReset, 900, 1023};
     static ring_size_e ring_sizes[3] = '{RingHalf, RingOff, RingFull};
@@ -2689,6 +2840,7 @@ module tb_mtm_reserve;
       egress_credit[q] = 0;
     end
     model_reset();
+    test_sched_alone();
     repeat (4) @(posedge clk);
     #1;
     rst_n   = 1'b1;
