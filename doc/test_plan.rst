@@ -37,8 +37,11 @@ Unit testbenches
        MAC stalls of 30 to 61 cycles on ring, unicast and scheduled frames
        at both ring sizes with one- and two-cycle holds after them, ring
        frames started from a full buffer at every gate phase, a random MAC,
-       slow writers behind MACs that hold beats for one cycle (marked) and a
-       two-cycle hold behind a line-rate writer (not marked)
+       slow writers behind MACs that hold beats for one cycle (marked), a
+       two-cycle hold behind a line-rate writer (not marked), and an 800-byte
+       frame and 40 random frames whose writer runs ahead of line rate behind
+       a MAC that takes every beat at once but one, held two cycles (not
+       marked)
    * - ``unit_gate``
      - gate states every cycle against the time input 64 cycles earlier over
        about 535 steps and 11 handovers, guard band answers, commit refusals,
@@ -325,6 +328,19 @@ Top-level tests
        MAC faster than line rate without a late beat, and scheduled frames
        whose writer falls 5% behind line rate from beat 20 or pauses for 80
        cycles, each sent errored with one underrun count
+   * - ``restart_lead``
+     - an 800-byte scheduled frame whose ingress beats come up to 4 cycles
+       before their line-rate cycles, to a MAC that takes every beat when it
+       is presented except beat 100, held two cycles. The frame arrives
+       intact with its first beat 11 cycles after its first ingress beat, no
+       errored mark and no underrun count, large and small builds.
+   * - ``restart_lead_random``
+     - 20 rounds of one scheduled frame of 400 to 1,522 bytes from every
+       ingress port, with an ingress delay that wanders between 0 and 4
+       cycles ahead of line rate and one beat per frame held two cycles,
+       then 20 rounds of line-rate writers to MACs that drop
+       ``m_axis_tready_i`` at random. Every frame is checked against the
+       model, none errored or counted as underrun.
 
 Registers and counters
 ----------------------
