@@ -1,6 +1,6 @@
 set cell_lib $::env(CELL_LIB)
 set sram_libs [glob $::env(SRAM_LIB)/RM_IHPSG13_*_slow_1p08V_125C.lib]
-set period_ps $::env(PERIOD_PS)
+set map_ps $::env(MAP_PS)
 set dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
 proc read_libraries {} {
@@ -18,7 +18,7 @@ proc module_pattern {module} {
 
 # map the generic netlist to the slow corner cells
 proc map_cells {out_dir} {
-  global cell_lib period_ps dont_use
+  global cell_lib map_ps dont_use
   set dont_use_args {}
   foreach cell $dont_use {
     lappend dont_use_args -dont_use $cell
@@ -33,8 +33,8 @@ proc map_cells {out_dir} {
 
   # The stock script spends most of its time in fraig, scorr and dc2 on the large units, so
   # those passes are left out and structural choices, delay-driven mapping and sizing are kept.
-  set script "+strash;&get,-n;&dch,-f;&nf,-D,$period_ps;&put;buffer,-p;upsize,-D,$period_ps;"
-  append script "dnsize,-D,$period_ps;stime,-p"
+  set script "+strash;&get,-n;&dch,-f;&nf,-D,$map_ps;&put;buffer,-p;upsize,-D,$map_ps;"
+  append script "dnsize,-D,$map_ps;stime,-p"
   abc -liberty $cell_lib -constr $out_dir/abc.constr -script $script {*}$dont_use_args
   setundef -zero
 

@@ -4,8 +4,12 @@ SYN_CACHE ?= $(BUILD_DIR)/syn_cache
 SYN_CELL_LIB = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 SYN_CELL_LIB_FAST = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 SYN_PERIOD_PS = 15625
+# Each unit is mapped alone, with its inputs arriving at the clock edge and its outputs due at
+# the next one, so abc is given 70% of the period to leave room for the logic of the units on
+# either side of a path that crosses units.
+SYN_MAP_PS = 10938
 SYN_SDC = syn/mtm_top.sdc
-SYN_ENV = TMPDIR=/tmp CELL_LIB=$(SYN_CELL_LIB) CELL_LIB_FAST=$(SYN_CELL_LIB_FAST) SRAM_LIB=$(SRAM_LIB) PERIOD_PS=$(SYN_PERIOD_PS) \
+SYN_ENV = TMPDIR=/tmp CELL_LIB=$(SYN_CELL_LIB) CELL_LIB_FAST=$(SYN_CELL_LIB_FAST) SRAM_LIB=$(SRAM_LIB) PERIOD_PS=$(SYN_PERIOD_PS) MAP_PS=$(SYN_MAP_PS) \
   SDC_FILE=$(SYN_SDC) SYN_READ=$(SYN_DIR)/read/read.il
 
 .PHONY: synth

@@ -114,7 +114,7 @@ def salt(args):
     # the unit script and the mapping steps it sources
     for script in (Path(args.script), Path(args.script).parent / "map.tcl"):
         parts.append(script.read_text())
-    for name in ("CELL_LIB", "SRAM_LIB", "PERIOD_PS"):
+    for name in ("CELL_LIB", "SRAM_LIB", "PERIOD_PS", "MAP_PS"):
         parts.append(f"{name}={os.environ.get(name, '')}")
     return "\n".join(parts)
 

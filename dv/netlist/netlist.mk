@@ -13,7 +13,7 @@ NETLIST_SYN := $(NETLIST_DIR)/syn
 NETLIST_JOBS ?= 2
 NETLIST_V := $(NETLIST_SYN)/mtm_top/mtm_top.v
 CELL_VERILOG := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
-NETLIST_ENV = TMPDIR=/tmp CELL_LIB=$(SYN_CELL_LIB) SRAM_LIB=$(SRAM_LIB) PERIOD_PS=$(SYN_PERIOD_PS) \
+NETLIST_ENV = TMPDIR=/tmp CELL_LIB=$(SYN_CELL_LIB) SRAM_LIB=$(SRAM_LIB) PERIOD_PS=$(SYN_PERIOD_PS) MAP_PS=$(SYN_MAP_PS) \
   SYN_READ=$(NETLIST_SYN)/read/read.il
 NETLIST_VERILATOR := verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint \
   -Wno-style --x-initial unique --x-assign unique -O2 -fno-gate --output-split 20000 -Irtl -Idv/tb \
