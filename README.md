@@ -135,6 +135,7 @@ version it comes from.
 | the same with bias 4 | at most 0.5 on every seed | 0.322, 0.283, 0.296, 0.320 and 0.332 of frames on seeds 1 to 5 (0.334, 0.287, 0.295, 0.329, 0.335 of bytes), 0.264 (0.264) on the test's own seed 99, on the one-bank allocation before the registered frontier | `make hotspot BIAS=4 SEEDS=5`, `make test` (hotspot4) |
 | a frame whose data is in the buffer, MAC holding one beat for 30 to 61 cycles (30 to 45 on the small build), ring frames at R = N and R = N/2, stored unicast and cut-through scheduled frames | no errored mark, no underrun count | 0 failed of 128 trials per kind on the large build and of 64 on the small build, every other trial with a further one-cycle hold about 16 beats later; the two directed cases (beat 21 held 42 cycles at R = N, beat 20 held 37 cycles at R = N/2) pass on both builds | `make test` (stall_cases, stall_ring, stall_unicast, stall_sched and their .small rows) |
 | a cut-through writer 5% behind line rate from beat 20, or pausing 80 cycles, to a MAC faster than line rate and to a line-rate MAC | last beat errored, one underrun count | 3 of 3 frames errored with one underrun each, on both builds; in the egress unit test 12 of 12 frames of writers at 3 and 2.2 cycles a word behind MACs that take in even cycles only, drop tready one cycle in three or pace at line rate | `make test` (underrun_rule, underrun_rule.small, unit_egress) |
+| a scheduled writer ahead of line rate, MAC faster than line rate that holds one beat for two cycles | no errored mark, no underrun count | the 800-byte frame of `restart_lead` (beat 100 held two cycles) intact with its first beat 11 cycles after its first ingress beat and no mark, on both builds; `restart_lead_random`: 320 frames of 400 to 1,522 bytes from writers up to 4 cycles ahead of line rate and 320 frames behind MACs that drop tready at random, none marked, each as the model (small build 160 and 160) | `make test` (restart_lead, restart_lead_random and their .small rows) |
 | scheduled requests of one cycle to a nearly full queue | each placed when it fits the room left by the accepted earlier requests | four requests of one cycle with 260 words free: the first two and the fourth placed, the third dropped, as the model. Random rounds: 514 requests, 207 placed (45 after a drop in their cycle, 14 filling the room exactly) and 307 dropped, all as the model (small build 495, 225, 46, 18, 270) | `make test` (sched_fit, sched_fit_random and their .small rows) |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) (earlier version) | `make test` (ring_broadcast, ring_broadcast_half) |
 | one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit (commit 7081378) | `make mutants` |
