@@ -894,15 +894,16 @@ not a fault of the specification.
        compare-and-subtract steps per queue in one 15.625 ns cycle, beside
        the room and the position adds.
      - medium
-     - Ports are taken in groups of four. Each port compares the room on
-       entry to its group with every accept pattern of the members ahead of
-       it, so the serial part is four group steps. A plain chain, a
-       carry-save room, more candidates per group and a room register were
-       each slower.
-     - ``make synth``: this chain is the worst path of the large build,
-       -2.365 ns at the slow corner before placement (-2.266 ns for
-       ``mtm_reserve`` timed alone), listed as a missed target in the known
-       issues.
+     - Ports are taken in three groups (5, 5 and 6 in the large build). Each
+       port and each queue carries only the reservation position of its
+       queue from one group to the next and compares it with a limit per
+       accept pattern of the members ahead, taken from the inputs alone. The
+       new pointer of a queue comes from the last group's selection.
+     - ``make synth``: +0.677 ns of worst slack for the whole build at the
+       slow corner before placement, from an ingress request register into
+       ``mtm_reserve``, below the 3.125 ns margin (known issues).
+       ``unit_reserve`` compares 20,000 random cycles of the unit with a
+       greedy fit in port order.
    * - 48
      - Ten words are free in a scheduled queue, its egress passes a 100-word
        frame in cycle c, and a 50-word request is decided in cycle c. Whether
