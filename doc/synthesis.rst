@@ -4,15 +4,15 @@ Synthesis and timing
 ``make synth`` maps the large build to the IHP SG13G2 standard cells with
 Yosys and times it with OpenSTA at 64 MHz, setup at the slow corner
 (1.08 V, 125 C) and the release of the synchronized reset at the slow and
-the fast corner (1.32 V, -40 C for the cells, -55 C for the macros). Each bank is the kit's one-port 512 x 32 macro, and the other RAMs
-go to the nearest kit macros through the wrappers ``mtm_sram_sp`` and
-``mtm_sram_2p``. The results are those of the whole large build, with
+the fast corner (1.32 V, -40 C for the cells, -55 C for the macros). Each
+bank is the kit's one-port 512 x 32 macro, and the other RAMs go to the
+nearest kit macros through the wrappers ``mtm_sram_sp`` and ``mtm_sram_2p``. The results are those of the whole large build, with
 every unit instance in place.
 
 Flow
 ----
 
-The flow has four steps, all run by ``make synth``.
+The flow has six steps, all run by ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -82,23 +82,27 @@ another order. A unit netlist is also kept in ``$(BUILD_DIR)/syn_cache``.
 Its key covers the source files of the unit's modules, the packages, the
 include files and ``mtm_top.sv`` (which sets the parameters), the instance
 path, the unit script, ``syn/map.tcl``, the Yosys version, the Liberty
-files and the clock. Every netlist is also kept under the key of its RTLIL
-as above, which is looked up when the sources of a unit changed but its
-elaborated logic did not (a package change that the unit does not use). A
-later run takes an unchanged unit from there, so only changed units are
-mapped again. Remove the folder for a run from scratch.
+files, the clock and the mapping target. Every netlist is also kept under the
+key of its RTLIL as above, which is looked up when the sources of a unit
+changed but its elaborated logic did not (a package change that the unit does
+not use). A later run takes an unchanged unit from there, so only changed units
+are mapped again. Remove the folder for a run from scratch.
 
-ABC runs this script on every module, with the target delay of one clock
-period, a ``sg13g2_buf_4`` driving every module input and 6 fF on every
-output::
+ABC maps every module for a target delay of 10.938 ns, 70% of the period
+(``SYN_MAP_PS`` in ``syn/synth.mk``), with a ``sg13g2_buf_4`` driving every
+module input and 6 fF on every output. A unit is mapped alone, with its inputs
+arriving at the clock edge and its outputs due at the next one, so a target of
+the whole period would leave nothing for the logic of the units on either side
+of a path that crosses units. OpenSTA still times the netlist at 15.625 ns. The
+script is::
 
-    strash; &get -n; &dch -f; &nf -D 15625; &put;
-    buffer -p; upsize -D 15625; dnsize -D 15625; stime -p
+    strash; &get -n; &dch -f; &nf -D 10938; &put;
+    buffer -p; upsize -D 10938; dnsize -D 10938; stime -p
 
 The stock script of the Yosys ``abc`` pass also runs ``&fraig -x``,
-``scorr``, ``dc2`` and ``dretime``. With it, the mapping of ``mtm_reserve``
-had not finished after about an hour and was stopped, so these passes are
-left out. Which of them took the time was not measured.
+``scorr``, ``dc2`` and ``dretime``. These passes are left out because with
+them the mapping of ``mtm_reserve`` did not finish within an hour. Which of
+them takes the time has not been measured.
 
 The cells ``sg13g2_lgcp_1``, ``sg13g2_slgcp_1``, ``sg13g2_sighold`` and
 ``sg13g2_dfrbp_2`` are not used.
@@ -214,12 +218,444 @@ There is no multicycle path, and no other exception.
 Results
 -------
 
-The release of the synchronized reset was timed by ``make synth`` on the RTL
-of commit e0ebe55 (``SYN_JOBS=2``) and again on commit 7081378 with the same
-slacks. The tree reached 87,556 reset pins (87,588 on 7081378), every
-one with a recovery and a removal check, through 12,880 buffers, at most 11
-on a path (to ``u_reserve/u_be``). Every output path of the reset ends at an
-``s_axis_tready_o`` bit.
+The figures of this section are from ``make synth`` on commit a08c2f2, run
+with ``SYN_JOBS=4``. Every distinct unit was mapped and none was taken from the
+cache. Synthesis took 2,143 s and OpenSTA 978 s on a shared machine, the
+longest unit runs being ``mtm_reserve`` (1,636 s) and ``mtm_bankarray``
+(1,474 s). Cells are standard cells without the macros, and the area includes
+the macros. The timing is before placement, with an ideal clock and no wire
+load, so it leaves out wires, clock skew and the buffering that placement adds.
+
+Cells and area
+~~~~~~~~~~~~~~
+
+.. list-table:: Cells and area by unit (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Macros
+     - Macro area (um2)
+     - Area (um2)
+   * - ``mtm_bankarray``
+     - 1
+     - 237,141
+     - 128
+     - 10,204,147
+     - 12,604,100
+   * - ``mtm_egress``
+     - 16
+     - 187,633
+     - 0
+     - 0
+     - 3,097,488
+   * - ``mtm_gate``
+     - 16
+     - 277,689
+     - 48
+     - 2,525,802
+     - 6,604,406
+   * - ``mtm_gate_timebase``
+     - 1
+     - 5,494
+     - 0
+     - 0
+     - 132,810
+   * - ``mtm_ingress``
+     - 16
+     - 59,184
+     - 48
+     - 7,444,905
+     - 8,567,792
+   * - ``mtm_pool``
+     - 1
+     - 60,319
+     - 1
+     - 150,650
+     - 1,077,715
+   * - ``mtm_regs``
+     - 1
+     - 75,031
+     - 0
+     - 0
+     - 1,244,134
+   * - ``mtm_reserve``
+     - 1
+     - 160,958
+     - 0
+     - 0
+     - 2,177,455
+   * - ``mtm_reset_sync``
+     - 1
+     - 3
+     - 0
+     - 0
+     - 105
+   * - ``mtm_top`` glue
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - total
+     -
+     - 1,063,452
+     - 225
+     - 20,325,504
+     - 35,506,004
+
+.. list-table:: Cells and area by module (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Instances
+     - Cells
+     - Area (um2)
+   * - ``mtm_bankarray``
+     - ``mtm_bankarray``
+     - 1
+     - 237,141
+     - 12,604,100
+   * - ``mtm_egress``
+     - ``mtm_egress``
+     - 16
+     - 12,057
+     - 208,968
+   * - ``mtm_egress``
+     - ``mtm_egress_fifo``
+     - 16
+     - 22,496
+     - 684,565
+   * - ``mtm_egress``
+     - ``mtm_egress_out``
+     - 16
+     - 7,242
+     - 147,285
+   * - ``mtm_egress``
+     - ``mtm_egress_reader``
+     - 16
+     - 50,754
+     - 662,944
+   * - ``mtm_egress``
+     - ``mtm_egress_ring``
+     - 16
+     - 10,151
+     - 165,032
+   * - ``mtm_egress``
+     - ``mtm_egress_runs``
+     - 16
+     - 84,933
+     - 1,228,695
+   * - ``mtm_gate``
+     - ``mtm_gate``
+     - 16
+     - 50,789
+     - 850,661
+   * - ``mtm_gate``
+     - ``mtm_gate_check``
+     - 16
+     - 27,010
+     - 411,335
+   * - ``mtm_gate``
+     - ``mtm_gate_exec``
+     - 16
+     - 60,570
+     - 826,733
+   * - ``mtm_gate``
+     - ``mtm_gate_guard``
+     - 16
+     - 49,464
+     - 658,253
+   * - ``mtm_gate``
+     - ``mtm_gate_resolve``
+     - 16
+     - 87,344
+     - 1,307,003
+   * - ``mtm_gate``
+     - ``mtm_gate_store``
+     - 16
+     - 2,512
+     - 2,550,420
+   * - ``mtm_gate_timebase``
+     - ``mtm_gate_timebase``
+     - 1
+     - 5,494
+     - 132,810
+   * - ``mtm_ingress``
+     - ``mtm_ingress``
+     - 16
+     - 23,984
+     - 514,155
+   * - ``mtm_ingress``
+     - ``mtm_ingress_ctfifo``
+     - 16
+     - 11,920
+     - 2,609,696
+   * - ``mtm_ingress``
+     - ``mtm_ingress_staging``
+     - 16
+     - 23,280
+     - 5,443,941
+   * - ``mtm_pool``
+     - ``mtm_pool``
+     - 1
+     - 60,319
+     - 1,077,715
+   * - ``mtm_regs``
+     - ``mtm_regs``
+     - 1
+     - 75,031
+     - 1,244,134
+   * - ``mtm_reserve``
+     - ``mtm_reserve``
+     - 1
+     - 24,161
+     - 473,616
+   * - ``mtm_reserve``
+     - ``mtm_reserve_age``
+     - 1
+     - 7,310
+     - 147,113
+   * - ``mtm_reserve``
+     - ``mtm_reserve_arb``
+     - 1
+     - 8,922
+     - 138,693
+   * - ``mtm_reserve``
+     - ``mtm_reserve_be``
+     - 1
+     - 42,072
+     - 610,046
+   * - ``mtm_reserve``
+     - ``mtm_reserve_frontier``
+     - 1
+     - 29,261
+     - 298,383
+   * - ``mtm_reserve``
+     - ``mtm_reserve_sched``
+     - 1
+     - 49,232
+     - 509,604
+   * - ``mtm_reset_sync``
+     - ``mtm_reset_sync``
+     - 1
+     - 3
+     - 105
+   * - ``mtm_top`` glue
+     - ``mtm_top``
+     - 1
+     - 0
+     - 0
+
+.. list-table:: Macros (``make synth``)
+   :header-rows: 1
+
+   * - Macro
+     - Count
+     - Area each (um2)
+     - Area (um2)
+     - Used for
+   * - ``RM_IHPSG13_1P_512x32_c2_bm_bist``
+     - 128
+     - 79719.90
+     - 10,204,147
+     - buffer banks
+   * - ``RM_IHPSG13_1P_64x64_c2_bm_bist``
+     - 16
+     - 50489.13
+     - 807,826
+     - ingress descriptors
+   * - ``RM_IHPSG13_2P_1024x32_c2_bm_bist``
+     - 16
+     - 264167.28
+     - 4,226,677
+     - ingress staging
+   * - ``RM_IHPSG13_2P_512x32_c2_bm_bist``
+     - 17
+     - 150650.14
+     - 2,561,052
+     - ingress cut-through FIFOs, pool descriptor words
+   * - ``RM_IHPSG13_2P_64x32_c2``
+     - 48
+     - 52620.88
+     - 2,525,802
+     - gate lists and close times
+
+Setup and recovery
+~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Setup and recovery of the whole build, 15.625 ns (``make synth``)
+   :header-rows: 1
+
+   * - Result
+     - Value (ns)
+   * - Worst negative slack, slow and fast corner
+     - 0.000
+   * - Total negative slack, slow and fast corner
+     - 0.000
+   * - Worst slack, slow and fast corner
+     - 0.677
+   * - Worst slack between registers, slow corner
+     - 0.677
+
+The ten worst paths start at the scheduled request register of one ingress
+(``g_ingress[1].u_ingress/sched_rsv_req_o[9]_reg``) and end at the queue
+pointers ``next_q`` and ``base_q`` of ``mtm_reserve``, with 0.677 ns to
+0.821 ns of slack in 60 or 61 levels. Of the 61 levels of the worst path, 59
+lie in ``mtm_reserve_sched``. The worst path that ends in another unit runs
+from the reserve's destination register through the frontier logic into the
+start check of an egress (Frontier path), with 0.856 ns.
+
+.. list-table:: Worst path into each unit (``make synth``)
+   :header-rows: 1
+
+   * - To unit
+     - Slack (ns)
+     - Levels
+     - From unit
+     - Startpoint
+     - Endpoint
+   * - ``mtm_reserve``
+     - 0.677
+     - 61
+     - ``mtm_ingress``
+     - ``g_ingress[1].u_ingress/sched_rsv_req_o[9]_reg``
+     - ``u_reserve/next_q[540]_reg``
+   * - ``mtm_egress``
+     - 0.856
+     - 59
+     - ``mtm_reserve``
+     - ``u_reserve/dest_q[115]_reg``
+     - ``g_egress[10].u_egress/u_reader/be_idle_o_reg``
+   * - ``mtm_pool``
+     - 2.631
+     - 57
+     - ``mtm_pool``
+     - ``u_pool/owned_q[1]_reg``
+     - ``u_pool/link_o[312]_reg``
+   * - ``mtm_gate``
+     - 3.238
+     - 24
+     - ``mtm_gate``
+     - ``g_gate[9].u_gate/u_store/g_list[0].u_list.g_kit_64x32.u_macro``
+     - ``g_gate[9].u_gate/u_check/info_o[9]_reg``
+   * - ``mtm_ingress``
+     - 3.257
+     - 13
+     - ports
+     - ``s_axis_tuser_i[17]``
+     - ``g_ingress[0].u_ingress/sched_rsv_req_o[8]_reg``
+   * - ``mtm_regs``
+     - 3.822
+     - 16
+     - ports
+     - ``paddr_i[10]``
+     - ``u_regs/g_port[3].g_ing[9].u_counter.count_o[21]_reg``
+   * - ``mtm_gate_timebase``
+     - 4.448
+     - 13
+     - ports
+     - ``time_ns_i[8]``
+     - ``u_gate_timebase/in_high_next_q[55]_reg``
+   * - ``mtm_bankarray``
+     - 6.048
+     - 29
+     - ``mtm_ingress``
+     - ``g_ingress[10].u_ingress/sched_req_q[35]_reg``
+     - ``u_bankarray/g_bank[116].u_sram.g_kit.u_macro``
+   * - outputs
+     - 8.144
+     - 5
+     - ``mtm_reset_sync``
+     - ``u_reset_sync/rst_no_reg``
+     - ``s_axis_tready_o[15]``
+   * - ``mtm_reset_sync``
+     - 15.193
+     - 0
+     - ``mtm_reset_sync``
+     - ``u_reset_sync/sync_q[0]_reg``
+     - ``u_reset_sync/rst_no_reg``
+
+.. list-table:: Worst path of each pair of units, ten worst pairs (``make synth``)
+   :header-rows: 1
+
+   * - From unit
+     - To unit
+     - Slack (ns)
+     - Levels
+     - Startpoint
+     - Endpoint
+   * - ``mtm_ingress``
+     - ``mtm_reserve``
+     - 0.677
+     - 61
+     - ``g_ingress[1].u_ingress/sched_rsv_req_o[9]_reg``
+     - ``u_reserve/next_q[540]_reg``
+   * - ``mtm_reserve``
+     - ``mtm_egress``
+     - 0.856
+     - 59
+     - ``u_reserve/dest_q[115]_reg``
+     - ``g_egress[10].u_egress/u_reader/be_idle_o_reg``
+   * - ``mtm_reserve``
+     - ``mtm_reserve``
+     - 0.983
+     - 58
+     - ``u_reserve/rsv_ptr_o[397]_reg``
+     - ``u_reserve/next_q[540]_reg``
+   * - ``mtm_egress``
+     - ``mtm_reserve``
+     - 1.232
+     - 58
+     - ``g_egress[6].u_egress/u_reader/sched_release_o[6]_reg``
+     - ``u_reserve/next_q[540]_reg``
+   * - ports
+     - ``mtm_egress``
+     - 2.096
+     - 29
+     - ``m_axis_tready_i[3]``
+     - ``g_egress[3].u_egress/u_reader/be_idle_o_reg``
+   * - ``mtm_egress``
+     - ``mtm_egress``
+     - 2.233
+     - 49
+     - ``g_egress[3].u_egress/u_reader/desc_rd_q_reg``
+     - ``g_egress[3].u_egress/u_reader/be_idle_o_reg``
+   * - ``mtm_pool``
+     - ``mtm_pool``
+     - 2.631
+     - 57
+     - ``u_pool/owned_q[1]_reg``
+     - ``u_pool/link_o[312]_reg``
+   * - ``mtm_pool``
+     - ``mtm_reserve``
+     - 2.677
+     - 52
+     - ``u_pool/owned_q[1]_reg``
+     - ``u_reserve/be_word_q[110]_reg``
+   * - ``mtm_gate``
+     - ``mtm_gate``
+     - 3.238
+     - 24
+     - ``g_gate[9].u_gate/u_store/g_list[0].u_list.g_kit_64x32.u_macro``
+     - ``g_gate[9].u_gate/u_check/info_o[9]_reg``
+   * - ports
+     - ``mtm_ingress``
+     - 3.257
+     - 13
+     - ``s_axis_tuser_i[17]``
+     - ``g_ingress[0].u_ingress/sched_rsv_req_o[8]_reg``
+
+Release of the synchronized reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer tree of the timing run reached 87,588 reset pins, every one with a
+recovery and a removal check, through 12,880 ``sg13g2_buf_4``, at most 11 of
+them on a path (to a flop of ``u_reserve/u_be``). The worst removal path ends
+at a frontier register of ``g_egress[0]`` after 4 buffers. Every output path
+of the reset ends at an ``s_axis_tready_o`` bit.
 
 .. list-table:: Release of the synchronized reset, slack in ns (``make synth``)
    :header-rows: 1
@@ -230,546 +666,383 @@ on a path (to ``u_reserve/u_be``). Every output path of the reset ends at an
      - To ``s_axis_tready_o``, maximum
      - To ``s_axis_tready_o``, minimum
    * - slow
-     - +13.178
-     - +1.214
-     - +8.144
-     - +0.803
+     - 13.178
+     - 1.214
+     - 8.144
+     - 0.803
    * - fast
-     - +14.590
-     - +0.506
-     - +8.850
-     - +0.226
+     - 14.590
+     - 0.506
+     - 8.850
+     - 0.226
 
-Timed alone, every unit's ``rst_ni`` meets its recovery and removal checks
-at both corners, the closest being removal at the fast corner in
-``mtm_egress`` (+0.310 ns). The path from ``rst_ni`` to ``s_tready_o`` of
-``mtm_ingress`` has +2.618 ns at the slow corner against the maximum delays
-and +0.074 ns at the fast corner against the minimum delays.
+Timed alone, the ``rst_ni`` of every unit meets its recovery and removal checks
+at both corners. Only ``mtm_ingress`` has a path from ``rst_ni`` to an output
+(``s_tready_o``).
 
-``make synth`` on commit 7081378 mapped 1,044,953 cells in 35.30 mm2 (439 s
-of synthesis with the unit cache of an earlier run, 549 s of OpenSTA) and
-fails on the same four checks as before. Two paths now miss the clock. The
-ring reader of the egress counts the word that moves to the output register
-in the same cycle as gone, which chains the frontier, the start check and
-the output register's load into its read decision. The scheduled reservation
-checks each request against the room left by the accepted earlier requests
-of its cycle in four group steps.
-
-.. list-table:: Worst pairs of units, commit 7081378 (``make synth``)
-   :header-rows: 1
-
-   * - From
-     - To
-     - Slack (ns)
-     - Levels
-     - Startpoint, endpoint
-   * - ``mtm_reserve``
-     - ``mtm_egress``
-     - -3.465
-     - 75
-     - ``dest_q[94]``, reader ``data_run_o[4]`` of ``g_egress[4]``
-   * - ``mtm_ingress``
-     - ``mtm_reserve``
-     - -2.365
-     - 74
-     - ``sched_rsv_req_o[11]`` of ``g_ingress[3]``, ``rsv_ptr_o[280]``
-   * - ``mtm_reserve``
-     - ``mtm_reserve``
-     - -2.312
-     - 73
-     - ``rsv_ptr_o[532]``, ``rsv_ptr_o[280]``
-   * - port
-     - ``mtm_egress``
-     - -2.188
-     - 45
-     - ``m_axis_tready_i[4]``, reader ``data_run_o[4]`` of ``g_egress[4]``
-   * - ``mtm_egress``
-     - ``mtm_reserve``
-     - -2.169
-     - 72
-     - reader ``sched_release_o[1]`` of ``g_egress[3]``, ``rsv_ptr_o[280]``
-   * - ``mtm_egress``
-     - ``mtm_egress``
-     - -2.052
-     - 65
-     - reader ``desc_rd_q`` of ``g_egress[4]``, reader ``data_run_o[4]``
-
-On commit 3fdb19e, with the greedy reservation but before the ring read
-change, the worst slack was -2.365 ns and the reserve-to-egress pair had
-+0.905 ns. Timed alone, ``mtm_egress`` misses its input budget by 5.614 ns
-(``sched_frontier_i`` into the reader's run logic, 2.633 ns on 3fdb19e),
-``mtm_reserve`` its input budget by 8.320 ns (``sched_rsv_req_i`` to the
-reservation pointer) and its through budget by 4.609 ns (``pool_held_i`` to
-``pool_link_o``).
-
-The figures below are from an earlier run. ``make synth`` ran from scratch on
-commit 61fcedf with the port budgets above, while the synchronized reset was
-still cut, in 2,857 s of synthesis and 486 s of OpenSTA on a loaded machine.
-That commit's egress also registered the scheduled reservation pointer, which
-has since been withdrawn (Egress port budgets), so the egress input figure
-below is better than this version's by the difference given there. The
-target fails on four checks.
-
-.. list-table:: Whole build at commit 61fcedf (``make synth``)
+.. list-table:: Release of ``rst_ni`` in each unit alone, worst instance, slack in ns (``make synth``)
    :header-rows: 1
 
    * - Unit
-     - Instances
-     - Cells
-     - Macros
-     - Area (um2)
+     - Corner
+     - Recovery
+     - Removal
+     - To output, maximum
+     - To output, minimum
    * - ``mtm_bankarray``
-     - 1
-     - 237,141
-     - 128
-     - 12,604,100
+     - slow
+     - 8.778
+     - 0.636
+     - none
+     - none
+   * - ``mtm_bankarray``
+     - fast
+     - 9.128
+     - 0.318
+     - none
+     - none
    * - ``mtm_egress``
-     - 16
-     - 186,351
-     - 0
-     - 3,094,965
+     - slow
+     - 7.790
+     - 0.616
+     - none
+     - none
+   * - ``mtm_egress``
+     - fast
+     - 8.706
+     - 0.310
+     - none
+     - none
    * - ``mtm_gate``
-     - 16
-     - 277,689
-     - 48
-     - 6,604,406
+     - slow
+     - 8.086
+     - 0.659
+     - none
+     - none
+   * - ``mtm_gate``
+     - fast
+     - 8.833
+     - 0.328
+     - none
+     - none
    * - ``mtm_gate_timebase``
-     - 1
-     - 5,494
-     - 0
-     - 132,810
+     - slow
+     - 8.608
+     - 0.786
+     - none
+     - none
+   * - ``mtm_gate_timebase``
+     - fast
+     - 9.056
+     - 0.381
+     - none
+     - none
    * - ``mtm_ingress``
-     - 16
-     - 59,184
-     - 48
-     - 8,567,792
+     - slow
+     - 8.247
+     - 0.636
+     - 2.618
+     - 0.312
+   * - ``mtm_ingress``
+     - fast
+     - 8.900
+     - 0.318
+     - 2.909
+     - 0.074
    * - ``mtm_pool``
-     - 1
-     - 60,319
-     - 1
-     - 1,077,715
+     - slow
+     - 8.429
+     - 0.951
+     - none
+     - none
+   * - ``mtm_pool``
+     - fast
+     - 8.980
+     - 0.451
+     - none
+     - none
    * - ``mtm_regs``
-     - 1
-     - 75,031
-     - 0
-     - 1,244,134
+     - slow
+     - 8.412
+     - 0.958
+     - none
+     - none
+   * - ``mtm_regs``
+     - fast
+     - 8.973
+     - 0.454
+     - none
+     - none
    * - ``mtm_reserve``
-     - 1
-     - 141,946
-     - 0
-     - 1,988,538
-   * - total
-     -
-     - 1,043,158
-     - 225
-     - 35,314,564
-
-.. list-table:: Worst path of each pair of units, ten worst pairs, commit
-   61fcedf (``make synth``)
-   :header-rows: 1
-
-   * - From
-     - To
-     - Slack (ns)
-     - Levels
-     - Startpoint, endpoint
+     - slow
+     - 7.643
+     - 0.923
+     - none
+     - none
    * - ``mtm_reserve``
-     - ``mtm_egress``
-     - 1.042
-     - 62
-     - ``dest_q[111]``, reader ``data_run_o[4]`` of ``g_egress[8]``
-   * - ``mtm_pool``
-     - ``mtm_reserve``
-     - 1.961
-     - 58
-     - ``owned_q[1]``, ``be_word_q[263]``
-   * - ``mtm_pool``
-     - ``mtm_pool``
-     - 1.963
-     - 60
-     - ``owned_q[1]``, ``link_o[312]``
-   * - port
-     - ``mtm_egress``
-     - 2.017
-     - 34
-     - ``m_axis_tready_i[8]``, reader ``data_run_o[4]``
-   * - ``mtm_egress``
-     - ``mtm_egress``
-     - 2.310
-     - 50
-     - ``desc_rd_q``, reader ``data_run_o[4]``
-   * - ``mtm_gate``
-     - ``mtm_gate``
-     - 3.238
-     - 24
-     - list RAM of ``g_gate[9]``, ``u_check/info_o[9]``
-   * - port
-     - ``mtm_ingress``
-     - 3.257
-     - 13
-     - ``s_axis_tuser_i[17]``, ``sched_rsv_req_o[8]``
-   * - ``mtm_bankarray``
-     - ``mtm_egress``
-     - 3.749
-     - 43
-     - ``rd_data_o[130]``, reader ``data_run_o[4]``
-   * - port
-     - ``mtm_regs``
-     - 3.822
-     - 16
-     - ``paddr_i[10]``, a counter of ``g_port[3]``
-   * - ``mtm_reserve``
-     - ``mtm_pool``
-     - 3.974
-     - 49
-     - ``dest_q[5]``, ``status_o[6]``
+     - fast
+     - 8.646
+     - 0.440
+     - none
+     - none
 
-The worst slack is +1.042 ns, below the 3.125 ns that the target asks for,
-with no negative slack. The path leaves the reserve's destination register,
-crosses the frontier selection and ends in the egress reader's run logic
-through the start check, which uses the frontier of its own cycle. Timed
-alone against the port budgets, three units miss: ``mtm_egress`` input by
-1.976 ns (``rd_data_i`` into the reader's run logic), ``mtm_reserve`` input
-by 1.462 ns and through by 4.717 ns (both from ``pool_held_i``, the second to
-``pool_link_o``). Every other unit meets its budgets, the closest being the
-``mtm_bankarray`` through path (``rd_cmd_i`` to ``rd_busy_o``) at +0.440 ns.
+Port budgets
+~~~~~~~~~~~~
 
-The figures below are from ``make synth`` on the previous version, before
-the egress registered the frontier, with every port delay at 30% of the
-period (4.688 ns) and no budget or slack check. They are kept for reference.
-Cells are standard cells without the macros, and the area includes the
-macros. The timing is before placement, with an ideal clock and no wire
-load, so it leaves out wires, clock skew and the buffering that placement
-adds.
+Each distinct unit netlist is timed alone against the port budgets of the
+constraints (39 of the 54 instances). The table gives the worst path of each
+kind and unit, over its instances. ``mtm_gate``, ``mtm_gate_timebase``,
+``mtm_regs`` and ``mtm_reset_sync`` have no timed path from an input straight to
+an output, and ``mtm_reset_sync`` has none from an input to a register because
+its ``rst_ni`` is not timed.
 
-.. list-table:: Cells and area by unit (``make synth``)
+.. list-table:: Port budgets of each unit alone, worst instance (``make synth``)
    :header-rows: 1
 
    * - Unit
-     - Instances
-     - Cells
-     - Macros
-     - Area (um2)
-   * - ``mtm_bankarray``
-     - 1
-     - 237,409
-     - 128
-     - 12,606,763
-   * - ``mtm_egress``
-     - 16
-     - 168,658
-     - 0
-     - 2,669,073
-   * - ``mtm_gate``
-     - 16
-     - 340,864
-     - 48
-     - 7,473,986
-   * - ``mtm_gate_timebase``
-     - 1
-     - 5,499
-     - 0
-     - 132,961
-   * - ``mtm_ingress``
-     - 16
-     - 60,128
-     - 48
-     - 8,584,895
-   * - ``mtm_pool``
-     - 1
-     - 52,693
-     - 1
-     - 988,968
-   * - ``mtm_regs``
-     - 1
-     - 73,727
-     - 0
-     - 1,231,166
-   * - ``mtm_reserve``
-     - 1
-     - 127,019
-     - 0
-     - 1,749,473
-   * - ``mtm_reset_sync``
-     - 1
-     - 3
-     - 0
-     - 105
-   * - Total
-     -
-     - 1,066,000
-     - 225
-     - 35,437,391
-
-.. list-table:: Macros (``make synth``)
-   :header-rows: 1
-
-   * - Macro
-     - Count
-     - Area (um2)
-     - Used for
-   * - ``RM_IHPSG13_1P_512x32_c2_bm_bist``
-     - 128
-     - 10,204,147
-     - buffer banks
-   * - ``RM_IHPSG13_1P_64x64_c2_bm_bist``
-     - 16
-     - 807,826
-     - ingress descriptors
-   * - ``RM_IHPSG13_2P_1024x32_c2_bm_bist``
-     - 16
-     - 4,226,677
-     - ingress staging
-   * - ``RM_IHPSG13_2P_512x32_c2_bm_bist``
-     - 17
-     - 2,561,052
-     - ingress cut-through FIFOs, pool descriptor words
-   * - ``RM_IHPSG13_2P_64x32_c2``
-     - 48
-     - 2,525,802
-     - gate lists and close times
-   * - Total
-     - 225
-     - 20,325,504
-     -
-
-.. list-table:: Timing at the slow corner, 15.625 ns (``make synth``)
-   :header-rows: 1
-
-   * - Result
-     - Value
-   * - Worst negative slack
-     - 0.000 ns
-   * - Total negative slack
-     - 0.000 ns
-   * - Worst slack
-     - 0.955 ns
-
-The run that gave these figures mapped ``mtm_bankarray``, ``mtm_reserve``
-and ``mtm_regs`` and took the 36 other unit netlists from the cache, in
-1,035 s of synthesis and 442 s of OpenSTA with three Yosys runs at a time
-on a loaded machine. A second run took every unit from the cache and gave
-the same figures. A run from scratch on an earlier version took
-3,172 s, most of it in ``mtm_reserve`` (2,698 s) and ``mtm_bankarray``
-(2,047 s).
-
-.. list-table:: Worst setup paths (``make synth``)
-   :header-rows: 1
-
-   * - Slack (ns)
+     - Paths
+     - Slack (ns)
      - Levels
+     - Instance
      - Startpoint
      - Endpoint
-   * - 0.955
-     - 59
-     - ``u_reserve/dest_q[70]_reg``
-     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[28]_reg``
-   * - 0.961
-     - 60
-     - ``u_reserve/dest_q[70]_reg``
-     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[33]_reg``
-   * - 1.029
-     - 63
-     - ``u_reserve/dest_q[71]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[28]_reg``
-   * - 1.036
-     - 64
-     - ``u_reserve/dest_q[71]_reg``
-     - ``g_egress[10].u_egress/u_reader/u_runs/data_run_o[33]_reg``
-   * - 1.070
-     - 59
-     - ``u_reserve/dest_q[71]_reg``
-     - ``g_egress[9].u_egress/u_reader/u_runs/data_run_o[28]_reg``
-   * - 1.071
-     - 59
-     - ``u_reserve/dest_q[70]_reg``
-     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[11]_reg``
-   * - 1.076
-     - 60
-     - ``u_reserve/dest_q[71]_reg``
-     - ``g_egress[9].u_egress/u_reader/u_runs/data_run_o[33]_reg``
-   * - 1.077
-     - 60
-     - ``u_reserve/dest_q[70]_reg``
-     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[0]_reg``
-   * - 1.077
-     - 60
-     - ``u_reserve/dest_q[70]_reg``
-     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[1]_reg``
-   * - 1.077
-     - 60
-     - ``u_reserve/dest_q[70]_reg``
-     - ``g_egress[14].u_egress/u_reader/u_runs/data_run_o[2]_reg``
+   * - ``mtm_bankarray``
+     - input to register
+     - 6.211
+     - 10
+     - ``u_bankarray``
+     - ``rd_cmd_i[235]``
+     - ``g_bank[67].u_sram.g_kit.u_macro``
+   * - ``mtm_bankarray``
+     - register to output
+     - 9.108
+     - 0
+     - ``u_bankarray``
+     - ``rd_data_o[0]_reg``
+     - ``rd_data_o[0]``
+   * - ``mtm_bankarray``
+     - input to output
+     - 0.440
+     - 10
+     - ``u_bankarray``
+     - ``rd_cmd_i[235]``
+     - ``rd_busy_o[67]``
+   * - ``mtm_egress``
+     - input to register
+     - -2.775
+     - 47
+     - ``g_egress[4].u_egress``
+     - ``sched_rsv_ptr_i[5]``
+     - ``u_reader/u_runs/data_run_o[4]_reg``
+   * - ``mtm_egress``
+     - register to output
+     - 6.677
+     - 12
+     - ``g_egress[4].u_egress``
+     - ``u_out/tx_start_o[13]_reg``
+     - ``tx_start_o[11]``
+   * - ``mtm_egress``
+     - input to output
+     - 2.000
+     - 5
+     - ``g_egress[6].u_egress``
+     - ``m_tready_i``
+     - ``tx_start_o[24]``
+   * - ``mtm_gate``
+     - input to register
+     - 5.398
+     - 18
+     - ``g_gate[7].u_gate``
+     - ``tb_i[621]``
+     - ``u_check/info_o[5]_reg``
+   * - ``mtm_gate``
+     - register to output
+     - 9.080
+     - 1
+     - ``g_gate[0].u_gate``
+     - ``u_guard/_5610_``
+     - ``status_o[2]``
+   * - ``mtm_gate_timebase``
+     - input to register
+     - 4.615
+     - 18
+     - ``u_gate_timebase``
+     - ``time_frac_i[1]``
+     - ``step_time_q[31]_reg``
+   * - ``mtm_gate_timebase``
+     - register to output
+     - 6.376
+     - 11
+     - ``u_gate_timebase``
+     - ``tb_o[653]_reg``
+     - ``tb_o[465]``
+   * - ``mtm_ingress``
+     - input to register
+     - 3.257
+     - 13
+     - ``g_ingress[0].u_ingress``
+     - ``s_tuser_i[17]``
+     - ``sched_rsv_req_o[8]_reg``
+   * - ``mtm_ingress``
+     - register to output
+     - 7.999
+     - 3
+     - ``g_ingress[0].u_ingress``
+     - ``sched_req_q[35]_reg``
+     - ``wr_req_o[10]``
+   * - ``mtm_ingress``
+     - input to output
+     - 2.618
+     - 3
+     - ``g_ingress[0].u_ingress``
+     - ``rst_ni``
+     - ``s_tready_o``
+   * - ``mtm_pool``
+     - input to register
+     - 2.773
+     - 29
+     - ``u_pool``
+     - ``read_evt_i[278]``
+     - ``status_o[6]_reg``
+   * - ``mtm_pool``
+     - register to output
+     - 1.420
+     - 28
+     - ``u_pool``
+     - ``owned_q[1]_reg``
+     - ``free_seg_o[0]``
+   * - ``mtm_pool``
+     - input to output
+     - 2.476
+     - 5
+     - ``u_pool``
+     - ``ring_size_req_i[0]``
+     - ``ring_size_rsp_o[0]``
+   * - ``mtm_regs``
+     - input to register
+     - 3.822
+     - 16
+     - ``u_regs``
+     - ``paddr_i[10]``
+     - ``g_port[3].g_ing[9].u_counter.count_o[21]_reg``
+   * - ``mtm_regs``
+     - register to output
+     - 9.016
+     - 0
+     - ``u_regs``
+     - ``gate_req_o[49]_reg``
+     - ``gate_req_o[49]``
+   * - ``mtm_reserve``
+     - input to register
+     - -5.252
+     - 61
+     - ``u_reserve``
+     - ``sched_rsv_req_i[24]``
+     - ``next_q[540]_reg``
+   * - ``mtm_reserve``
+     - register to output
+     - 1.940
+     - 33
+     - ``u_reserve``
+     - ``u_be/commit_dest_o[0]_reg``
+     - ``pool_link_o[6]``
+   * - ``mtm_reserve``
+     - input to output
+     - -4.665
+     - 33
+     - ``u_reserve``
+     - ``pool_held_i[99]``
+     - ``pool_link_o[6]``
+   * - ``mtm_reset_sync``
+     - register to output
+     - 9.121
+     - 0
+     - ``u_reset_sync``
+     - ``rst_no_reg``
+     - ``rst_no``
 
-.. list-table:: Worst path into each unit (``make synth``)
+Failing checks
+~~~~~~~~~~~~~~
+
+``make synth`` fails on four checks. No path of the whole build has negative
+slack at either corner, and every reset check passes.
+
+.. list-table:: Failing checks (``make synth``)
    :header-rows: 1
 
-   * - To unit
-     - Slack (ns)
-     - Levels
-     - Startpoint
-   * - ``mtm_egress``
-     - 0.955
-     - 59
-     - ``u_reserve/dest_q[70]_reg``
-   * - ``mtm_gate``
-     - 2.981
-     - 29
-     - ``m_axis_tready_i[10]``
-   * - ``mtm_pool``
-     - 4.026
-     - 50
-     - ``u_reserve/dest_q[51]_reg``
-   * - ``mtm_reserve``
-     - 4.451
-     - 47
-     - ``u_pool/held_o[24]_reg``
-   * - ``mtm_ingress``
-     - 5.445
-     - 12
-     - ``s_axis_tuser_i[17]``
-   * - ``mtm_bankarray``
-     - 5.501
-     - 32
-     - ``g_ingress[5].u_ingress/sched_req_q[35]_reg``
-   * - ``mtm_regs``
-     - 5.943
-     - 16
-     - ``paddr_i[14]``
-   * - ``mtm_gate_timebase``
-     - 6.013
-     - 13
-     - ``time_ns_i[8]``
-   * - outputs
-     - 10.617
-     - 0
-     - ``g_egress[0].u_egress/u_out/m_tvalid_o_reg``
-   * - ``mtm_reset_sync``
-     - 15.193
-     - 0
-     - ``u_reset_sync/sync_q[0]_reg``
+   * - Check
+     - Result
+     - Path
+   * - Worst slack of the whole build at least 3.125 ns
+     - 0.677 ns
+     - ``g_ingress[1].u_ingress/sched_rsv_req_o[9]_reg`` to
+       ``u_reserve/next_q[540]_reg``
+   * - ``mtm_egress`` alone, input to register
+     - exceeded by 2.775 ns
+     - ``g_egress[4]``, ``sched_rsv_ptr_i[5]`` to
+       ``u_reader/u_runs/data_run_o[4]_reg``
+   * - ``mtm_reserve`` alone, input to register
+     - exceeded by 5.252 ns
+     - ``sched_rsv_req_i[24]`` to ``next_q[540]_reg``
+   * - ``mtm_reserve`` alone, input to output
+     - exceeded by 4.665 ns
+     - ``pool_held_i[99]`` to ``pool_link_o[6]``
+
+The worst slack of the whole build is positive but below the 20% of the period
+that ``make synth`` requires. It lies on the path from an ingress's scheduled
+request register through the scheduled reservation to a queue pointer.
+
+The egress misses its input budget in every one of its 16 instances, by
+0.682 ns to 2.775 ns, always on a path from ``sched_rsv_ptr_i`` (Egress port
+budgets). In the whole build this input comes from a register of the reserve
+(``rsv_ptr_o``), and no path from the reserve into an egress has less than
+0.856 ns.
+
+The reserve misses its input budget on the path from a scheduled request
+through ``mtm_reserve_sched`` to a queue pointer, the path that is also the
+worst of the whole build. The request takes 14.4 ns inside the unit, against the
+9.375 ns, less setup, that the budget leaves. In the whole build the request
+comes straight from an ingress register and the path meets the clock with
+0.677 ns.
+
+The reserve's through budget is missed by the path from ``pool_held_i``
+through ``mtm_reserve_be`` to ``pool_link_o``, which takes 7.8 ns in 33 levels
+against the 3.125 ns that the budget allows. In the whole build it is part of
+the path from the pool's ``owned_q`` register through ``mtm_reserve_be`` back
+to the pool's ``link_o`` register, which has 2.631 ns.
 
 Frontier path
 -------------
 
-The first ``make synth`` with the multicast ring failed by 14.713 ns (total
-negative slack -70,405.664 ns, 1,084,935 cells), and every failing endpoint
-lay on a path through ``u_reserve/frontier_o``. The path started at a
-destination flop of ``mtm_reserve``, left the unit after 19.74 ns through
-the frontier logic and took another 10.4 ns through the reader, the ring
-reader and the run logic of ``mtm_egress``, in 135 levels. The frontier loop
-indexed each queue by the queue of every entry in turn, which synthesizes
-to a serial chain of read-modify-write multiplexers over the 48 entries.
+The write frontier of each queue is one AND-OR over the entries of
+``mtm_reserve_frontier``, so that no entry waits on the entries before it.
+Each egress takes the frontiers of its two queues, the ring frontier and the
+head writer of its scheduled queue into registers, and its reader works from
+those. The reserve's search for the oldest write and the reader's logic
+therefore lie in separate cycles, and the reader sees a write one cycle later,
+as the interface specification states in the section Write path.
 
-The frontier of each queue was then written as one AND-OR over the entries,
-which kept the behaviour and added no cycle. The frontier left ``mtm_reserve``
-after 4.43 ns, and the worst path was the same route with 0.955 ns of slack in
-59 levels, from ``u_reserve/dest_q[70]_reg`` to
-``g_egress[14].u_egress/u_reader/u_runs/data_run_o[28]_reg``, of which about
-10.2 ns lay in ``mtm_egress``. With the budgets above that path exceeds the
-input budget of ``mtm_egress`` by about 0.8 ns, and the whole route would
-cross millimetres of wire after placement.
+The start check of a scheduled frame uses the frontier of its own cycle, as
+the specification requires. Its path leaves the reserve's destination
+register, crosses the frontier logic and the start check and ends in the
+reader, with 0.856 ns of slack in 59 levels in the whole build
+(``u_reserve/dest_q[115]_reg`` to
+``g_egress[10].u_egress/u_reader/be_idle_o_reg``).
 
-Each egress now takes the frontiers of its two queues, the ring frontier and
-the head writer of its scheduled queue into registers, and its reader works
-from those. The path from ``mtm_reserve`` then ends at these registers, so
-the reserve's search for the oldest entry and the reader's logic fall in two
-separate cycles. The reader sees a write one cycle later, which the interface
-specification states in the section Write path. The start check of a
-scheduled frame still uses the frontier of its own cycle, so its rule is
-unchanged. With the frontier and the head writer equally late, an open header
-always comes back while its writer is the head writer, so the header re-read
-of the reader was removed and is now an assertion.
+Because the frontier and the head writer arrive equally late, an open header
+read behind the frontier always comes back while its frame is still the head
+writer. The reader does not read such a header again, and an assertion checks
+the case.
 
 Egress port budgets
 -------------------
 
-Timed alone against the port budgets of ``syn/mtm_top.sdc``, every egress
-instance missed its input budget. The worst path ran from
-``sched_rsv_ptr_i`` through the decision to put back a best-effort frame for
-a waiting scheduled frame, which steers the read position, the release
-position, the descriptor queue and the run logic in the same cycle.
+The worst input path of every egress runs from ``sched_rsv_ptr_i`` through the
+decision to put back a best-effort frame for a waiting scheduled frame. That
+decision steers the read position, the release position, the descriptor queue
+and the run logic of the reader in the same cycle.
 
-A register on the scheduled reservation pointer, taken as the frontiers are,
-was tried and withdrawn. It cut the path, but a scheduled frame due behind a
-best-effort frame on the wire then started 6 cycles after the last beat
-instead of 1 in the egress unit test, because the put-back decision came a
-cycle later. The egress of this version has no such register, so its worst
-input path is the one in the Without column below.
-
-The figures below come from the steps of ``make synth`` run for the 16
-egress instances only: the read step, ``syn/synth_units.py --only egress``
-and ``syn/sta_units.py`` with ``syn/sta_unit.tcl``. Each instance was mapped
-on its own. The full ``make synth`` has not been run on this version.
-
-.. list-table:: Worst slack of the egress instances alone, without and with
-   the withdrawn register (steps of ``make synth``)
-   :header-rows: 1
-
-   * - Budget
-     - Without (ns)
-     - With (ns)
-   * - Input to register
-     - -2.713 (``g_egress[7]``, ``sched_rsv_ptr_i[3]`` to
-       ``u_reader/be_idle_o_reg``)
-     - -1.748 (``g_egress[10]``, ``rd_data_i[0]`` to
-       ``u_reader/u_runs/data_run_o[23]_reg``)
-   * - Register to output
-     - 7.124
-     - 7.121
-   * - Input to output
-     - 1.770 (``m_tready_i`` to ``tx_start_o``)
-     - 1.837 (``m_tready_i`` to ``tx_start_o``)
-
-The path from ``m_axis_tready_i`` to the gate's ``tx_start_i`` passes
-through the egress in at most 1.288 ns, 8.2% of the period, within the 20%
-that the budgets leave for a path from an input straight to an output.
-
-With the register the path from ``sched_rsv_ptr_i`` ended at
-``sched_rsv_ptr_q`` with 9.174 ns of slack, and the paths below were left
-with less than 20% of the period (3.125 ns) of slack. They are paths of this
-version too. Every one of them but the last misses the input budget. They
-end at the run logic of the reader
-(``u_reader/u_runs``), after the returned word, the ring reader, the
-put-back decision or the start check, and none of them has been cut yet.
-
-.. list-table:: Egress input paths left under 20% of the period, worst
-   instance (steps of ``make synth``)
-   :header-rows: 1
-
-   * - Input
-     - Slack (ns)
-     - Instance
-     - Endpoint
-   * - ``rd_data_i``
-     - -1.748
-     - ``g_egress[10]``
-     - ``u_reader/u_runs/data_run_o[23]_reg``
-   * - ``sched_frontier_i``
-     - -1.166
-     - ``g_egress[1]``
-     - ``u_reader/u_runs/data_run_o[2]_reg``
-   * - ``ring_size_i``
-     - -0.902
-     - ``g_egress[10]``
-     - ``u_reader/u_runs/data_run_o[23]_reg``
-   * - ``gate_status_i``
-     - -0.742
-     - ``g_egress[10]``
-     - ``u_reader/u_runs/data_run_o[23]_reg``
-   * - ``enable_i``
-     - -0.685
-     - ``g_egress[10]``
-     - ``u_reader/u_runs/data_run_o[23]_reg``
-   * - ``be_detour_i``
-     - -0.632
-     - ``g_egress[9]``
-     - ``u_reader/u_runs/data_run_o[2]_reg``
-   * - ``link_i``
-     - -0.119
-     - ``g_egress[9]``
-     - ``u_reader/u_runs/data_run_o[2]_reg``
-   * - ``m_axis_tready_i`` (``m_tready_i``)
-     - 2.008
-     - ``g_egress[1]``
-     - ``u_reader/u_runs/data_run_o[2]_reg``
+The scheduled reservation pointer is not taken into a register as the
+frontiers are. A register would move the put-back decision a cycle later, and a
+scheduled frame due behind a best-effort frame would then start later than the
+specification allows.
