@@ -143,7 +143,7 @@ version it comes from.
 | line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms (version before the one-bank segments); the whole suite not yet counted | `make coverage` |
 | control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered (RTL before the one-bank segments) | `make netlist-test` |
 | planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84). The four rows of the scheduled reservation, moved to the lines of the greedy room check, each fire their own property (commit 7081378) | `make checker-faults` |
-| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | -3.465 ns, from `u_reserve/dest_q` through the frontier, the start check and the output register's load into the ring room of the egress reader and its run logic; -2.365 ns from the ingress's scheduled request register through the four group steps of `mtm_reserve_sched`; 1,044,953 cells, 35.30 mm2 (commit 7081378) | `make synth` |
+| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | +0.677 ns, no negative slack, from an ingress's scheduled request register through the three group steps of `mtm_reserve_sched` to `u_reserve/next_q`; +0.856 ns from `u_reserve/dest_q` into the egress reader; every unit's own register-to-register paths inside the period; 1,063,452 cells, 35.51 mm2 (commit a08c2f2) | `make synth` |
 | release of the synchronized reset, large build before placement, slow / fast corner | no negative slack | recovery +13.178 / +14.590 ns, removal +1.214 / +0.506 ns, to `s_axis_tready_o` +8.144 / +8.850 ns (maximum) and +0.803 / +0.226 ns (minimum), at all 87,588 reset pins through a buffer tree built for the timing run (commit 7081378) | `make synth` |
 | mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,804 cells, 164,368 um2 (die 629 x 629 um), 47.7% utilization, 7,788 of 7,788 nets routed, 0 DRC violations, setup +2.417 ns and hold +0.367 ns slow, setup +6.592 ns and hold +0.139 ns fast, `rst_ni` recovery +5.749 / +7.959 ns and removal +0.823 / +0.361 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_gate_timebase` |
 | mtm_ingress laid out alone, large build | every net routed, no DRC violation, no negative slack | 6,824 cells and 3 macros, 564,391 um2 (die 1,203 x 1,203 um), 42.0% utilization, 7,705 of 7,705 nets routed, 0 DRC violations, setup +1.248 ns and hold +0.180 ns slow, setup +2.347 ns and hold +0.118 ns fast, the worst setup path being `rst_ni` to `s_tready_o`; `rst_ni` recovery +4.375 / +7.484 ns and removal +1.107 / +0.439 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_ingress` |
@@ -180,27 +180,18 @@ version it comes from.
   breaks the 11-cycle latency with a MAC that takes each beat when its first
   byte goes on the line. The latency test with such a MAC has not been
   written.
-- The large build misses 64 MHz before placement, with -3.465 ns of worst
-  slack (`make synth`, commit 7081378). Two changes of this version cause it:
-  - The ring reader counts the word that moves to the output register in
-    the same cycle as gone. That chains the frontier, the start check and
-    the output register's load into the ring's read decision: -3.465 ns from
-    `u_reserve/dest_q`, -2.188 ns from `m_axis_tready_i` and -2.052 ns
-    inside the egress, where the previous version had +0.905 ns, +2.249 ns
-    and +2.343 ns. Without that term the due rule of Underrun holds after a
-    stall with no cycle to spare in the worst phase, and that form has not
-    been tested. Every egress instance alone misses its input budget by
-    5.614 ns (2.633 ns before).
-  - The check of same-cycle scheduled requests against the room left by the
-    accepted earlier ones takes four group steps of four ports in one cycle:
-    -2.365 ns from the ingress's request register. Five structures were
-    tried (a plain chain, groups of four, more candidates per group, a
-    carry-save room and a registered room), and groups of four are the best
-    (-2.266 ns for `mtm_reserve` alone, which misses its input budget by
-    8.320 ns). The miss is listed with that figure.
-  Before both, the worst path kept +0.977 ns of the 3.125 ns margin (commit
-  e0ebe55), itself a miss after two attempts. `mtm_reserve` also misses its
-  input-to-output budget by 4.609 ns (`pool_held_i`).
+- The large build meets 64 MHz before placement with +0.677 ns of worst
+  slack (`make synth`, commit a08c2f2), below the 3.125 ns margin that the
+  summary asks for. The worst paths are the same-cycle check of scheduled
+  requests in `mtm_reserve_sched` (+0.677 ns from an ingress's request
+  register) and the reserve's destination into the egress reader (+0.856
+  ns). Timed alone against the port budgets, every egress instance misses
+  its input budget by up to 2.775 ns (`sched_rsv_ptr_i` through the put-back
+  decision), and `mtm_reserve` misses its input budget by 5.252 ns
+  (`sched_rsv_req_i`) and its input-to-output budget by 4.665 ns
+  (`pool_held_i`). abc maps each unit for 70% of the period
+  (`SYN_MAP_PS`); with the whole period as its target the same RTL gives
+  -1.469 ns.
 - The buffer tree on the synchronized reset in `make synth` exists only in
   the timing run, with ideal wires and `sg13g2_buf_4` cells of at most 8
   loads. The tree that the flow builds in a unit layout is slower (about
@@ -217,6 +208,12 @@ version it comes from.
   at that point, so a writer only slightly behind line rate can go unmarked
   behind such a MAC. Writers between line rate and 2.2 cycles a word have not
   been tested behind a MAC that paces at line rate.
+- The specification does not yet give the cycle in which a scheduled data
+  word is written after its ingress beat or the read-to-beat latency, the
+  count cycle of an underrun, or whether the ring start rule counts issued
+  or returned reads (design review findings 51, 55 and 57). A verifier
+  cannot derive the underrun mark of a writer close to line rate from the
+  text alone.
 - No test decides a scheduled request in a cycle in which the release
   position of its queue moves (design review finding 48). The sched_fit
   tests decide requests only for queues whose egress is disabled.
