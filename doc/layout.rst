@@ -412,13 +412,23 @@ kept below. It is not a figure of ``make pnr``.
      - -0.065 ns (slow, 3 endpoints, total -0.160 ns)
      - +0.201 ns
 
-The setup miss was the path from the input ``tx_start_i[24]`` to
+   * - ``mtm_egress``, large, port 0
+     - 17,366
+     - 44.9%
+     - -0.087 ns (slow, 8 endpoints, total -0.310 ns)
+     - +0.203 ns
+
+The setup miss of ``mtm_gate`` was the path from the input ``tx_start_i[24]`` to
 ``u_guard.line_q[7]`` (``mtm_gate_guard``), 16.58 ns against 16.52 ns
 required at the slow corner, with four ``sg13g2_dlygate4sd3_1`` cells from
 hold repair on the shared part of the input's cone. The gate now registers
 ``tx_start_i`` at its input.
 
-Not run yet: ``mtm_egress``, ``mtm_regs``, ``mtm_pool``, ``mtm_reserve`` and
+The detailed router of ``mtm_egress`` still had 9,792 violations after its
+third iteration, about three and a half hours into the run, and the run was
+stopped there. The unit has not been routed.
+
+Not run yet: ``mtm_regs``, ``mtm_pool``, ``mtm_reserve`` and
 ``mtm_bankarray``.
 
 Reading the results

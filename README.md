@@ -198,11 +198,13 @@ version it comes from.
   5.2 ns to the far flops of `mtm_ingress` against 0.4 ns), and the tree
   across the whole build is laid out nowhere.
 - `make pnr` has closed two units, mtm_gate_timebase and mtm_ingress, both
-  with the synchronized reset timed. mtm_gate (with the registered
-  `tx_start_i`), mtm_egress, mtm_regs, mtm_pool, mtm_reserve and
-  mtm_bankarray have not been laid out, so the egress and reserve changes of
-  this version are not laid out either. The netlist tests (`make
-  netlist-test`) have not been run on this version.
+  with the synchronized reset timed (mtm_ingress again on this version, with
+  the same figures). The run of mtm_egress on this version's egress was
+  stopped in detailed routing with 9,792 violations after the third
+  iteration; at the end of global routing it had -0.087 ns of setup slack
+  (`doc/layout.rst`). mtm_gate (with the registered `tx_start_i`),
+  mtm_regs, mtm_pool, mtm_reserve and mtm_bankarray have not been laid out.
+  The netlist tests (`make netlist-test`) have not been run on this version.
 - The due count of Underrun restarts at a beat that the MAC held for two
   cycles or more. A MAC that holds beats that long is slower than line rate
   at that point, so a writer only slightly behind line rate can go unmarked
