@@ -148,7 +148,7 @@ version it comes from.
 | mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,804 cells, 164,368 um2 (die 629 x 629 um), 47.7% utilization, 7,788 of 7,788 nets routed, 0 DRC violations, setup +2.417 ns and hold +0.367 ns slow, setup +6.592 ns and hold +0.139 ns fast, `rst_ni` recovery +5.749 / +7.959 ns and removal +0.823 / +0.361 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_gate_timebase` |
 | mtm_ingress laid out alone, large build | every net routed, no DRC violation, no negative slack | 6,824 cells and 3 macros, 564,391 um2 (die 1,203 x 1,203 um), 42.0% utilization, 7,705 of 7,705 nets routed, 0 DRC violations, setup +1.248 ns and hold +0.180 ns slow, setup +2.347 ns and hold +0.118 ns fast, the worst setup path being `rst_ni` to `s_tready_o`; `rst_ni` recovery +4.375 / +7.484 ns and removal +1.107 / +0.439 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_ingress` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error (earlier version) | `make model` |
-| `.ci/run` on a fresh clone with an empty HOME | about half an hour | 26 minutes on 8 cores (commit 7081378): the test runner with all 50 mutants 1,545 s wall and 8,002 CPU seconds, 142 passed, 0 failed; `make formal` 1,307 CPU seconds | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | about half an hour | 68 minutes on 8 cores shared with a layout run for its first minutes (commit fddd590): the test runner with all 50 mutants 4,029 s wall and 21,563 CPU seconds, 146 passed, 0 failed; mutants 47 killed, 3 equivalent; `make formal` 21 tasks pass, 4,465 CPU seconds | `.ci/run` |
 
 ## Known issues
 
@@ -157,10 +157,12 @@ version it comes from.
   arms and the 68 cover points of the test plan meet their bar (the unit
   testbenches alone reach 98.7% and 98.3% on the version before the one-bank
   segments, with 43 of the 68 points).
-- CI on 2 cores has not been measured. From the CPU seconds of the run on
-  8 cores (test runner 8,002, `make formal` 1,307), `.ci/run` would take
-  about 80 minutes on 2 cores, inside the 120-minute limit but over the
-  half hour that CI aims at.
+- CI misses its half hour and has not been measured on 2 cores. The run
+  on 8 cores took 68 minutes, and its CPU seconds (test runner 21,563,
+  `make formal` 4,465) are well above the 8,002 and 1,307 of the previous
+  version's run, which was not shared with other work. Why the CPU seconds
+  grew has not been examined. At these figures `.ci/run` on 2 cores would
+  exceed the 120-minute limit.
 - The guard band no longer keeps F (design review finding 37 fixed). The
   top-level gate checker no longer carries a gate-time busy count between frames, and
   frames queued behind another are judged on the MAC's line records. On
