@@ -419,8 +419,12 @@ one bank write a cycle, the scheduled context first. Best-effort frames are
 stored whole in a 1024-word staging RAM per port and are reserved only when
 the port's best-effort context is free, so every reserved frame has an active
 writer. Scheduled frames pass through a 512-word cut-through FIFO and are
-reserved in the cycle after their first beat. A port writes one scheduled frame
-at a time. A scheduled frame whose first beat arrives while the port's previous
+reserved in the cycle after their first beat. The reserve decides the
+scheduled reservations of cycle R from the requests and release positions of
+cycle R and from the reservation positions after every frame reserved before
+R, and places the accepted frames at the end of cycle R + 1. The first write
+of a frame reserved in R therefore issues in R + 2 at the earliest. A port
+writes one scheduled frame at a time. A scheduled frame whose first beat arrives while the port's previous
 scheduled frame is still being written waits in the FIFO and is reserved in the
 cycle after the previous frame's final header is written. One frame can wait
 this way, and a scheduled frame that arrives while one waits is dropped and
@@ -464,7 +468,8 @@ Frames leave a queue in the order they were reserved. Scheduled reservations
 made in one cycle for one queue are placed in ascending ingress port order.
 Each is checked against the room left by the frames accepted before it in that
 order. A frame that does not fit takes no room from the frames after it. The
-room is taken with the release position of the decision cycle. A frame that
+room is taken with the release position of the cycle in which the frames are
+reserved, although they are placed a cycle later (Write path). A frame that
 waited behind its port's previous scheduled frame takes its place in the order
 of the cycle in which it is reserved.
 Best-effort reservations pass through one pipeline that takes one request a
@@ -850,14 +855,14 @@ behind its port's previous scheduled frame (see Write path). A scheduled frame
 starts cut-through at a fixed time after R. Its first beat is presented in
 cycle
 
-    max(R + 10, g + 8)
+    max(R + 11, g + 8)
 
 where g is the first cycle of the scheduled gate's current open window (the
 first cycle of a run of cycles whose gate time lies in an open scheduled
 window), provided that in the cycle before, the egress is idle, no earlier
 frame of its queues is pending, ``EGRESS_EN`` is set and the start check
 passes. For a frame reserved while its gate is open and its egress idle, the
-first beat therefore comes exactly 11 cycles after its first ingress beat,
+first beat therefore comes exactly 12 cycles after its first ingress beat,
 whatever the arrival phase.
 
 The rule also holds for a frame that waited behind a busy egress when its
@@ -867,7 +872,7 @@ the first beat can come up to 16 cycles after the cycle of the rule, or in the
 next open window when the gate closes within them.
 
 The start check protects the egress from overtaking a slow writer. It passes
-when the frame is complete or when at decision age a (cycles since R + 1) the
+when the frame is complete or when at decision age a (cycles since R + 2) the
 writer has written at least 1 + floor(125 (a - 3) / 256) data words, which is
 what a line-rate ingress delivers. A frame received at line rate whose writer
 loses no more than one write to other writers always passes. A frame whose
