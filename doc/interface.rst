@@ -906,9 +906,10 @@ removes lead that a line-rate writer needs. An egress that falls behind line
 rate, for example behind a scheduled writer slower than line rate, is caught
 whatever the pattern of ``m_axis_tready_i``, as long as the MAC holds no beat
 for two cycles or more. A MAC that holds every beat that long takes at most
-one beat in three cycles, which is slower than line rate. Note that each
-two-cycle hold moves the due count to the take, so a MAC that holds beats that
-long from time to time can hide a writer a few percent slower than line rate.
+one beat in three cycles, which is slower than line rate. Note that a
+two-cycle hold moves the due count to the take where that makes beats due
+later, so a MAC that holds beats that long from time to time can hide a writer
+a few percent slower than line rate.
 
 Gate
 ----
