@@ -420,9 +420,9 @@ stored whole in a 1024-word staging RAM per port and are reserved only when
 the port's best-effort context is free, so every reserved frame has an active
 writer. Scheduled frames pass through a 512-word cut-through FIFO and are
 reserved in the cycle after their first beat. The reserve decides the
-scheduled reservations of cycle R from the requests and release positions of
-cycle R and from the reservation positions after every frame reserved before
-R, and places the accepted frames at the end of cycle R + 1. The first write
+scheduled reservations of cycle R in cycle R + 1, from the requests and
+release positions of cycle R and the reservation positions after every frame
+reserved before R, and places the accepted frames at the end of R + 1. The first write
 of a frame reserved in R therefore issues in R + 2 at the earliest. A port
 writes one scheduled frame at a time. A scheduled frame whose first beat arrives while the port's previous
 scheduled frame is still being written waits in the FIFO and is reserved in the
@@ -727,6 +727,7 @@ first beat in cycle c + 2, where c is the first cycle whose query is answered
 with a fit, so a frame starts in the first cycle of a window in which it fits.
 A best-effort frame whose first beat is presented in cycle s goes before every
 scheduled frame that was not yet waiting with its gate open in cycle s - 2. A
+scheduled frame reserved in cycle R waits from cycle R + 2 on. A
 query presented in a cycle in which a scheduled frame waits with its gate open
 is void.
 
