@@ -91,11 +91,9 @@ package mtm_pkg;
   localparam int unsigned RefVposBits = 22;
   localparam int unsigned RefDescBits = 9;
 
-  // cut-through timing: the first ingress beat is taken in c0, the reservation is requested in
-  // c0 + 1 and decided in c0 + 2, so a scheduled context counts age 0 in c0 + 3
+  // cut-through timing, a scheduled context at age 0 in c0 + 3
   localparam int unsigned CtLatency = 12;
-  localparam int unsigned CtAgeOrigin = 3;
-  localparam int unsigned CtStartAge = CtLatency - CtAgeOrigin;
+  localparam int unsigned CtStartAge = CtLatency - 3;
 
   typedef logic [PortW-1:0] port_t;
   typedef logic [NumPorts-1:0] portmap_t;
