@@ -133,6 +133,7 @@ module mtm_reserve
   vpos_t     [   NumPorts-1:0]              sched_rsv_ptr;
   vpos_t     [   NumPorts-1:0]              sched_release;
   logic      [   NumPorts-1:0]              sched_accept;
+  port_t     [   NumPorts-1:0]              sched_dest;
   vpos_t     [   NumPorts-1:0]              sched_base;
   vpos_t     [   NumPorts-1:0]              sched_end;
   vpos_t     [   NumPorts-1:0]              sched_rsv_ptr_next;
@@ -220,9 +221,10 @@ module mtm_reserve
       .sched_rsv_req_i(sched_rsv_req_i),
       .sched_rsv_rsp_o(sched_rsv_rsp_o),
       .ctx_free_i     (sched_free),
-      .rsv_ptr_i      (sched_rsv_ptr),
       .release_i      (sched_release),
+      .rsv_ptr_i      (sched_rsv_ptr),
       .accept_o       (sched_accept),
+      .dest_o         (sched_dest),
       .base_o         (sched_base),
       .end_o          (sched_end),
       .rsv_ptr_o      (sched_rsv_ptr_next)
@@ -287,7 +289,7 @@ module mtm_reserve
     created_end = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
       created[ctx_of(ClassScheduled, port_t'(p))] = sched_accept[p];
-      created_dest[ctx_of(ClassScheduled, port_t'(p))] = sched_rsv_req_i[p].dest;
+      created_dest[ctx_of(ClassScheduled, port_t'(p))] = sched_dest[p];
       created_base[ctx_of(ClassScheduled, port_t'(p))] = sched_base[p];
       created_end[ctx_of(ClassScheduled, port_t'(p))] = sched_end[p];
       created[ctx_of(ClassBestEffort, port_t'(p))] = be_commit && be_commit_port == port_t'(p);
@@ -555,6 +557,8 @@ module mtm_reserve
                                                                        be_commit_port)])
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_check_port
+    `MTM_ASSERT(NewScheduledContextFree,
+                sched_accept[p] |-> !active_q[ctx_of(ClassScheduled, port_t'(p))])
     `MTM_ASSERT(GrantOnlyActive,
                 wr_gnt_o[p] |-> wr_req_i[p].valid && active_q[wr_ctx[p]] && !done_q[wr_ctx[p]])
     `MTM_ASSERT(WriteInsideReservation,

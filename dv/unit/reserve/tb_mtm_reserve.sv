@@ -20,6 +20,7 @@ module tb_mtm_reserve;
   typedef enum int {
     Idle,
     Request,
+    Decide,
     WaitResponse,
     Header,
     Data,
@@ -176,6 +177,7 @@ module tb_mtm_reserve;
   vpos_t          [N-1:0]         alone_ptr;
   vpos_t          [N-1:0]         alone_release;
   logic           [N-1:0]         alone_accept;
+  port_t          [N-1:0]         alone_dest;
   vpos_t          [N-1:0]         alone_base;
   vpos_t          [N-1:0]         alone_end;
   vpos_t          [N-1:0]         alone_ptr_next;
@@ -186,9 +188,10 @@ module tb_mtm_reserve;
       .sched_rsv_req_i(alone_req),
       .sched_rsv_rsp_o(alone_rsp),
       .ctx_free_i     (alone_free),
-      .rsv_ptr_i      (alone_ptr),
       .release_i      (alone_release),
+      .rsv_ptr_i      (alone_ptr),
       .accept_o       (alone_accept),
+      .dest_o         (alone_dest),
       .base_o         (alone_base),
       .end_o          (alone_end),
       .rsv_ptr_o      (alone_ptr_next)
@@ -259,6 +262,11 @@ module tb_mtm_reserve;
   int                             rr_m;
   be_item_t                       be_pipe_m         [          2];
   sched_rsv_rsp_t [        N-1:0] sched_rsp_m;
+  bit                             stage_valid_m     [          N];
+  bit                             stage_free_m      [          N];
+  int                             stage_dest_m      [          N];
+  int                             stage_words_m     [          N];
+  int                             stage_release_m   [  NumQueues];
   be_rsv_rsp_t    [        N-1:0] be_rsp_m;
   bit                             retired_m         [longint];
   frame_m_t                       egress_m          [  NumQueues] [        $];
@@ -332,7 +340,7 @@ module tb_mtm_reserve;
   bit                             s_hold            [          N];
   bit                             s_hold_rewrite    [          N];
   bit                             s_extra           [          N];
-  bit                             s_extra_wait      [          N];
+  int                             s_extra_wait      [          N];
   phase_e                         b_phase           [          N];
   portmap_t                       b_dest            [          N];
   int                             b_words           [          N];
@@ -599,6 +607,13 @@ module tb_mtm_reserve;
     be_pipe_m[0] = '{default: 0};
     be_pipe_m[1] = '{default: 0};
     sched_rsp_m = '0;
+    for (int p = 0; p < N; p++) begin
+      stage_valid_m[p] = 0;
+      stage_free_m[p] = 0;
+      stage_dest_m[p] = 0;
+      stage_words_m[p] = 0;
+    end
+    foreach (stage_release_m[q]) stage_release_m[q] = 0;
     be_rsp_m = '0;
   endfunction
 
@@ -1177,6 +1192,9 @@ module tb_mtm_reserve;
     int advance[NumQueues];
     bit sched_ok[N];
     int sched_base[N];
+    bit requested[N];
+    int decided_dest[N];
+    int decided_words[N];
     int requests[NumQueues];
     be_item_t item;
     bit be_ok;
@@ -1217,26 +1235,29 @@ module tb_mtm_reserve;
     // the oldest descriptor with an empty bitmap is freed in this cycle, after the decision
     ring_free_now = desc_count_m > 0 && desc_bits_m[desc_head_m] == '0;
 
-    // scheduled reservations, ascending port
+    // Scheduled reservations of the cycle before, ascending port, with the release positions
+    // and the free contexts of that cycle and the reservation positions of this one.
     for (int q = 0; q < NumQueues; q++) begin
-      room[q] = SegWords - distance(release_m[q], ptr_m[q]);
+      room[q] = SegWords - distance(stage_release_m[q], ptr_m[q]);
       advance[q] = 0;
       requests[q] = 0;
     end
     for (int p = 0; p < N; p++) begin
       sched_ok[p] = 0;
-      if (sched_req[p].valid) begin
-        int c = N + p;
-        int q = N + int'(sched_req[p].dest);
+      requested[p] = stage_valid_m[p];
+      decided_dest[p] = stage_dest_m[p];
+      decided_words[p] = stage_words_m[p];
+      if (stage_valid_m[p]) begin
+        int q = N + stage_dest_m[p];
         requests[q]++;
-        if (ctx_m[c].active && !ctx_m[c].done) begin
+        if (!stage_free_m[p]) begin
           n_sched_busy++;
         end else begin
           // a refused frame takes no room from the frames after it
-          if (advance[q] + int'(sched_req[p].words) <= room[q]) begin
+          if (advance[q] + stage_words_m[p] <= room[q]) begin
             sched_ok[p]   = 1;
             sched_base[p] = wrap(ptr_m[q] + advance[q]);
-            advance[q] += int'(sched_req[p].words);
+            advance[q] += stage_words_m[p];
           end else begin
             n_sched_full++;
           end
@@ -1244,6 +1265,15 @@ module tb_mtm_reserve;
       end
     end
     for (int q = 0; q < NumQueues; q++) if (requests[q] > 1) n_same_cycle++;
+
+    // requests of this cycle, decided in the next
+    for (int p = 0; p < N; p++) begin
+      stage_valid_m[p] = sched_req[p].valid;
+      stage_free_m[p]  = !(ctx_m[N+p].active && !ctx_m[N+p].done);
+      stage_dest_m[p]  = int'(sched_req[p].dest);
+      stage_words_m[p] = int'(sched_req[p].words);
+    end
+    for (int q = 0; q < NumQueues; q++) stage_release_m[q] = release_m[q];
 
     // a record retired by the egress in this cycle no longer counts
     for (int q = 0; q < N; q++) begin
@@ -1321,13 +1351,13 @@ module tb_mtm_reserve;
     // new contexts, scheduled first in ascending port, then best effort
     for (int p = 0; p < N; p++) begin
       sched_rsp_m[p] = '0;
-      if (sched_req[p].valid) begin
+      if (requested[p]) begin
         sched_rsp_m[p].valid = 1'b1;
         sched_rsp_m[p].ok = sched_ok[p];
       end
       if (sched_ok[p]) begin
-        int q = N + int'(sched_req[p].dest);
-        int words = int'(sched_req[p].words);
+        int q = N + decided_dest[p];
+        int words = decided_words[p];
         part_m_t fixed = '{pool: 0, seg: 0, start: sched_base[p] % SegWords};
         create_context(N + p, q, sched_base[p], words, fixed, words, fixed, 0, -1);
       end
@@ -1453,18 +1483,23 @@ module tb_mtm_reserve;
       bit sched_granted = exp_gnt[p] && wr_req[p].cls == ClassScheduled;
       bit be_granted = exp_gnt[p] && wr_req[p].cls == ClassBestEffort;
 
-      if (s_extra_wait[p]) begin
+      // the response to a request from a busy context comes two cycles after it
+      if (s_extra_wait[p] == 1) begin
         expect_that(obs_sched_rsp[p].valid && !obs_sched_rsp[p].ok,
                     "request from a busy scheduled context accepted");
-        s_extra_wait[p] = 0;
       end
+      if (s_extra_wait[p] > 0) s_extra_wait[p]--;
       if (s_extra[p]) begin
         s_extra[p] = 0;
-        s_extra_wait[p] = 1;
+        s_extra_wait[p] = 2;
       end
 
       case (s_phase[p])
-        Request: s_phase[p] = WaitResponse;
+        Request: s_phase[p] = Decide;
+        Decide: begin
+          expect_that(!obs_sched_rsp[p].valid, "scheduled response a cycle early");
+          s_phase[p] = WaitResponse;
+        end
         WaitResponse: begin
           expect_that(obs_sched_rsp[p].valid, "scheduled response missing");
           if (obs_sched_rsp[p].ok) s_phase[p] = sched_granted ? Data : Header;
@@ -1754,8 +1789,7 @@ module tb_mtm_reserve;
       sched_frame(p, dest, lengths[p], 3);
       s_hold[p] = 1;
     end
-    step();
-    step();
+    steps(3);
     for (int p = 0; p < 4; p++) begin
       expect_that(obs_sched_rsp[p].valid && obs_sched_rsp[p].ok, "four scheduled, response");
     end
@@ -1787,21 +1821,18 @@ module tb_mtm_reserve;
     sched_frame(1, dest, 300, 2);
     sched_frame(2, dest, room - 600 + 1, 2);
     sched_frame(3, dest, 2, 1);
-    step();
-    step();
+    steps(3);
     expect_that(obs_sched_rsp[0].ok && obs_sched_rsp[1].ok, "room, first two accepted");
     expect_that(!obs_sched_rsp[2].ok, "room, third refused");
     expect_that(obs_sched_rsp[3].ok, "room, fourth accepted after the refusal");
     settle();
     room = SegWords - distance(release_m[queue], ptr_m[queue]);
     sched_frame(5, dest, room, 1);
-    step();
-    step();
+    steps(3);
     expect_that(obs_sched_rsp[5].ok, "room, exact fit");
     settle();
     sched_frame(6, dest, 2, 1);
-    step();
-    step();
+    steps(3);
     expect_that(!obs_sched_rsp[6].ok, "room, full queue");
     settle();
 
@@ -1870,8 +1901,7 @@ module tb_mtm_reserve;
       sched_frame(p, dest, lengths[p], 1);
       s_hold[p] = 1;
     end
-    step();
-    step();
+    steps(3);
     expect_that(obs_sched_rsp[0].ok && obs_sched_rsp[1].ok, "fit after drop, ports 0 and 1");
     expect_that(obs_sched_rsp[2].valid && !obs_sched_rsp[2].ok, "fit after drop, port 2 refused");
     expect_that(obs_sched_rsp[3].ok, "fit after drop, port 3 accepted");
@@ -1951,8 +1981,7 @@ module tb_mtm_reserve;
         end
       end
       if (asked == 2'b11) both++;
-      step();
-      step();
+      steps(3);
 
       for (int p = 0; p < N; p++) begin
         expect_that(obs_sched_rsp[p].valid == requested[p] &&
@@ -2003,8 +2032,7 @@ module tb_mtm_reserve;
 
     // the busy context refuses a new frame
     s_extra[0] = 1;
-    step();
-    step();
+    steps(3);
 
     // a frame behind it completes first
     sched_frame(1, dest, 200, 199);
@@ -2022,13 +2050,11 @@ module tb_mtm_reserve;
     room = SegWords - distance(release_m[queue], ptr_m[queue]);
     expect_that(release_m[queue] == base_a, "late rewrite, release held");
     sched_frame(2, dest, room + 1, 1);
-    step();
-    step();
+    steps(3);
     expect_that(!obs_sched_rsp[2].ok, "late rewrite, reservation over the open header");
     settle_port(2);
     sched_frame(2, dest, room, 1);
-    step();
-    step();
+    steps(3);
     expect_that(obs_sched_rsp[2].ok, "late rewrite, reservation up to the open header");
 
     // the head status ages and saturates
@@ -2675,8 +2701,10 @@ module tb_mtm_reserve;
 
 
   // Random cycles of the scheduled reservation alone, on few queues with little room, against
-  // a greedy fit in ascending port order. Each cycle is followed by an idle one, so the unit's
-  // own assertions see one-cycle requests.
+  // a greedy fit in ascending port order. A round presents the requests, the free contexts and
+  // the release positions in one cycle and the reservation positions in the next, in which the
+  // decisions are checked, and the response follows a cycle later. The inputs of the other cycle
+  // are random, as they must not count.
   task automatic test_sched_alone();
     localparam int Rounds = 20000;
     int after_refusal = 0;
@@ -2690,18 +2718,22 @@ module tb_mtm_reserve;
     alone_free = '0;
     alone_ptr = '0;
     alone_release = '0;
-    #1;
-    alone_clk = 1'b1;
-    #1;
-    alone_clk = 1'b0;
+    repeat (3) begin
+      #1;
+      alone_clk = 1'b1;
+      #1;
+      alone_clk = 1'b0;
+    end
     alone_rst_n = 1'b1;
     #1;
     for (int round = 0; round < Rounds; round++) begin
       int queues[4];
       int spread;
+      int ptr[N];
       int used[N];
       int placed[N];
       int words[N];
+      int queue_of_port[N];
       logic [N-1:0] valid;
       logic [N-1:0] accepted;
       logic [N-1:0] dropped;
@@ -2711,16 +2743,15 @@ module tb_mtm_reserve;
       spread = $urandom_range(3) == 0 ? 1 : $urandom_range(4, 1);
       for (int k = 0; k < 4; k++) queues[k] = $urandom_range(N - 1);
       for (int d = 0; d < N; d++) begin
-        int ptr;
         case ($urandom_range(3))
           0: used[d] = $urandom_range(SegWords);
           1: used[d] = 0;
           default: used[d] = SegWords - $urandom_range(600);
         endcase
-        ptr = $urandom_range(7) == 0 ? VposMod - 1 - $urandom_range(400) : $urandom_range(
+        ptr[d] = $urandom_range(7) == 0 ? VposMod - 1 - $urandom_range(400) : $urandom_range(
             VposMod - 1);
-        alone_ptr[d] = vpos_t'(ptr);
-        alone_release[d] = vpos_t'(wrap(ptr - used[d]));
+        alone_ptr[d] = vpos_t'($urandom_range(VposMod - 1));
+        alone_release[d] = vpos_t'(wrap(ptr[d] - used[d]));
         placed[d] = 0;
         count[d] = 0;
       end
@@ -2730,7 +2761,8 @@ module tb_mtm_reserve;
         words[p] = pick < 5 ? $urandom_range(60, 1) : pick < 9 ? $urandom_range(382, 61) :
             $urandom_range((1 << RsvW) - 1, 383);
         alone_req[p].valid = valid[p];
-        alone_req[p].dest = port_t'(queues[$urandom_range(spread - 1)]);
+        queue_of_port[p] = queues[$urandom_range(spread - 1)];
+        alone_req[p].dest = port_t'(queue_of_port[p]);
         alone_req[p].words = rsv_t'(valid[p] ? words[p] : $urandom_range((1 << RsvW) - 1));
         alone_free[p] = $urandom_range(9) != 0;
       end
@@ -2744,7 +2776,7 @@ module tb_mtm_reserve;
           count[d]++;
           if (words[p] <= SegWords - used[d] - placed[d]) begin
             accepted[p] = 1'b1;
-            base[p] = wrap(int'(alone_ptr[d]) + placed[d]);
+            base[p] = wrap(ptr[d] + placed[d]);
             if (words[p] == SegWords - used[d] - placed[d]) exact++;
             if (base[p] + words[p] >= VposMod) wrapped++;
             placed[d] += words[p];
@@ -2759,8 +2791,29 @@ module tb_mtm_reserve;
         if (count[d] >= 8) crowded++;
       end
 
+      // request cycle, then the decision cycle with other requests, contexts and releases
+      #1;
+      alone_clk = 1'b1;
+      #1;
+      alone_clk = 1'b0;
+      for (int p = 0; p < N; p++) begin
+        alone_req[p].valid = 1'b0;
+        alone_req[p].dest = port_t'($urandom_range(N - 1));
+        alone_req[p].words = rsv_t'($urandom_range((1 << RsvW) - 1));
+        alone_free[p] = $urandom_range(1);
+      end
+      for (int d = 0; d < N; d++) begin
+        alone_ptr[d] = vpos_t'(ptr[d]);
+        alone_release[d] = vpos_t'($urandom_range(VposMod - 1));
+      end
       #1;
       for (int p = 0; p < N; p++) begin
+        expect_that(!alone_rsp[p].valid, $sformatf("alone round %0d, port %0d early response",
+                                                   round, p));
+        if (valid[p]) begin
+          expect_that(alone_dest[p] == port_t'(queue_of_port[p]), $sformatf(
+                      "alone round %0d, port %0d destination", round, p));
+        end
         expect_that(alone_accept[p] == accepted[p], $sformatf(
                     "alone round %0d, port %0d accept %b, expected %b", round, p, alone_accept[p],
                     accepted[p]));
@@ -2772,7 +2825,7 @@ module tb_mtm_reserve;
         end
       end
       for (int d = 0; d < N; d++) begin
-        expect_that(alone_ptr_next[d] == vpos_t'(wrap(int'(alone_ptr[d]) + placed[d])),
+        expect_that(alone_ptr_next[d] == vpos_t'(wrap(ptr[d] + placed[d])),
                     $sformatf("alone round %0d, pointer of queue %0d", round, d));
       end
 
@@ -2783,11 +2836,6 @@ module tb_mtm_reserve;
         expect_that(alone_rsp[p].valid == valid[p] && alone_rsp[p].ok == accepted[p], $sformatf(
                     "alone round %0d, port %0d response", round, p));
       end
-      alone_req = '0;
-      #1;
-      alone_clk = 1'b1;
-      #1;
-      alone_clk = 1'b0;
       checks++;
     end
     $display(
