@@ -529,6 +529,8 @@ module mtm_reserve
       .active_i       (active_q),
       .done_i         (done_q),
       .dest_i         (dest_q),
+      .created_i      (created),
+      .created_dest_i (created_dest),
       .base_i         (base_q),
       .next_i         (next_q),
       .ring_i         (ring_q),

@@ -9,6 +9,8 @@ module mtm_reserve_frontier
     input  logic         [NumContexts-1:0]              active_i,
     input  logic         [NumContexts-1:0]              done_i,
     input  port_t        [NumContexts-1:0]              dest_i,
+    input  logic         [NumContexts-1:0]              created_i,
+    input  port_t        [NumContexts-1:0]              created_dest_i,
     input  vpos_t        [NumContexts-1:0]              base_i,
     input  vpos_t        [NumContexts-1:0]              next_i,
     input  logic         [   NumPorts-1:0]              ring_i,
@@ -25,28 +27,94 @@ module mtm_reserve_frontier
     output head_status_t [   NumPorts-1:0]              head_status_o
 );
 
+  // destination compares, held in registers
+  portmap_t [NumContexts-1:0]                  dest_map_d;
+  portmap_t [NumContexts-1:0]                  dest_map_q;
+  logic     [NumContexts-1:0][NumContexts-1:0] same_dest;
+
   // entries of the age matrix
-  logic   [  NumAged-1:0]               entry_valid;
-  queue_t [  NumAged-1:0]               entry_queue;
-  vpos_t  [  NumAged-1:0]               entry_next;
-  vpos_t  [  NumAged-1:0]               entry_base;
-  logic   [  NumAged-1:0]               oldest;
-  logic   [NumQueues-1:0][ NumAged-1:0] oldest_of;
-  vpos_t  [NumQueues-1:0]               writer_next;
-  vpos_t  [NumQueues-1:0]               writer_base;
+  logic     [    NumAged-1:0]                  entry_valid;
+  logic     [    NumAged-1:0][    NumAged-1:0] same_queue;
+  logic     [    NumAged-1:0][  NumQueues-1:0] member;
+  vpos_t    [    NumAged-1:0]                  entry_next;
+  vpos_t    [    NumAged-1:0]                  entry_base;
+  logic     [    NumAged-1:0]                  oldest;
+  logic     [  NumQueues-1:0][    NumAged-1:0] oldest_of;
+  vpos_t    [  NumQueues-1:0]                  writer_next;
+  vpos_t    [  NumQueues-1:0]                  writer_base;
 
   // best-effort contexts on the ring, by ingress port
-  logic   [ NumPorts-1:0]               ring_active;
-  vpos_t  [ NumPorts-1:0]               ring_base;
-  logic   [ NumPorts-1:0][NumPorts-1:0] ring_older;
-  logic   [ NumPorts-1:0]               ring_oldest;
-  logic                                 ring_writer;
-  vpos_t                                ring_writer_base;
+  logic     [   NumPorts-1:0]                  ring_active;
+  vpos_t    [   NumPorts-1:0]                  ring_base;
+  logic     [   NumPorts-1:0][   NumPorts-1:0] ring_older;
+  logic     [   NumPorts-1:0]                  ring_oldest;
+  logic                                        ring_writer;
+  vpos_t                                       ring_writer_base;
 
   // scheduled contexts, by ingress port
-  logic   [ NumPorts-1:0][NumPorts-1:0] head_of;
-  vpos_t  [ NumPorts-1:0]               sched_base;
-  logic   [ NumPorts-1:0]               sched_done;
+  logic     [   NumPorts-1:0][   NumPorts-1:0] head_of;
+  vpos_t    [   NumPorts-1:0]                  sched_base;
+  logic     [   NumPorts-1:0]                  sched_done;
+
+  // The destination compares of the oldest-write search are kept in registers, set from the
+  // created contexts, so that the search starts from flops instead of comparing dest_i. A context
+  // changes its destination only when it is created.
+  always_comb begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      dest_map_d[c] = created_i[c] ? portmap_t'(1) << created_dest_i[c] : dest_map_q[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dest_map_q <= {NumContexts{portmap_t'(1)}};
+    end else begin
+      dest_map_q <= dest_map_d;
+    end
+  end
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_dest_row
+    assign same_dest[c][c] = 1'b1;
+
+    for (genvar o = c + 1; o < NumContexts; o++) begin : g_dest_column
+      // only contexts of one class share a queue
+      if ((c < NumPorts) == (o < NumPorts)) begin : g_same_class
+        logic same_d;
+        logic same_q;
+
+        // the created select comes last, to keep the compares off the reservation paths
+        always_comb begin
+          if (created_i[c] && created_i[o]) begin
+            same_d = created_dest_i[c] == created_dest_i[o];
+          end else if (created_i[c]) begin
+            same_d = created_dest_i[c] == dest_i[o];
+          end else if (created_i[o]) begin
+            same_d = dest_i[c] == created_dest_i[o];
+          end else begin
+            same_d = same_q;
+          end
+        end
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            same_q <= 1'b1;
+          end else begin
+            same_q <= same_d;
+          end
+        end
+
+        assign same_dest[c][o] = same_q;
+        assign same_dest[o][c] = same_q;
+
+        `MTM_ASSERT(SameDestRegistered, same_q == (dest_i[c] == dest_i[o]))
+      end else begin : g_other_class
+        assign same_dest[c][o] = 1'b0;
+        assign same_dest[o][c] = 1'b0;
+      end
+    end
+
+    `MTM_ASSERT(DestMapRegistered, dest_map_q[c] == portmap_t'(1) << dest_i[c])
+  end
 
   // entry table, the contexts and then the pending reference of each best-effort queue
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -55,17 +123,13 @@ module mtm_reserve_frontier
     localparam int unsigned RefEntry = NumContexts + p;
 
     assign entry_valid[BeCtx] = active_i[BeCtx] && !ring_i[p];
-    assign entry_queue[BeCtx] = queue_of(ClassBestEffort, dest_i[BeCtx]);
+    assign entry_valid[SchedCtx] = active_i[SchedCtx];
+    assign entry_valid[RefEntry] = ref_pending_i[p];
+
     assign entry_next[BeCtx] = next_i[BeCtx];
     assign entry_base[BeCtx] = base_i[BeCtx];
-
-    assign entry_valid[SchedCtx] = active_i[SchedCtx];
-    assign entry_queue[SchedCtx] = queue_of(ClassScheduled, dest_i[SchedCtx]);
     assign entry_next[SchedCtx] = next_i[SchedCtx];
     assign entry_base[SchedCtx] = base_i[SchedCtx];
-
-    assign entry_valid[RefEntry] = ref_pending_i[p];
-    assign entry_queue[RefEntry] = queue_of(ClassBestEffort, port_t'(p));
     assign entry_next[RefEntry] = ref_vpos_i[p];
     assign entry_base[RefEntry] = ref_vpos_i[p];
 
@@ -73,6 +137,36 @@ module mtm_reserve_frontier
     assign ring_base[p] = base_i[BeCtx];
     assign sched_base[p] = base_i[SchedCtx];
     assign sched_done[p] = done_i[SchedCtx];
+  end
+
+  // queue of every entry and the same-queue pairs, from the registered compares
+  always_comb begin
+    member = '0;
+    same_queue = '0;
+    for (int unsigned e = 0; e < NumContexts; e++) begin
+      for (int unsigned o = 0; o < NumContexts; o++) begin
+        same_queue[o][e] = same_dest[o][e];
+      end
+    end
+
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      int unsigned be_ctx;
+      int unsigned sched_ctx;
+      int unsigned ref_entry;
+      be_ctx = int'(ctx_of(ClassBestEffort, port_t'(p)));
+      sched_ctx = int'(ctx_of(ClassScheduled, port_t'(p)));
+      ref_entry = NumContexts + p;
+      for (int unsigned d = 0; d < NumPorts; d++) begin
+        int unsigned writer;
+        writer = int'(ctx_of(ClassBestEffort, port_t'(d)));
+        member[be_ctx][queue_of(ClassBestEffort, port_t'(d))] = dest_map_q[be_ctx][d];
+        member[sched_ctx][queue_of(ClassScheduled, port_t'(d))] = dest_map_q[sched_ctx][d];
+        same_queue[ref_entry][writer] = dest_map_q[writer][p];
+        same_queue[writer][ref_entry] = dest_map_q[writer][p];
+      end
+      member[ref_entry][queue_of(ClassBestEffort, port_t'(p))] = 1'b1;
+      same_queue[ref_entry][ref_entry] = 1'b1;
+    end
   end
 
   for (genvar o = 0; o < NumPorts; o++) begin : g_ring_row
@@ -98,20 +192,22 @@ module mtm_reserve_frontier
     for (int unsigned e = 0; e < NumAged; e++) begin
       oldest[e] = entry_valid[e];
       for (int unsigned o = 0; o < NumAged; o++) begin
-        if (o != e && entry_valid[o] && entry_queue[o] == entry_queue[e] && older_i[o][e]) begin
+        if (o != e && entry_valid[o] && same_queue[o][e] && older_i[o][e]) begin
           oldest[e] = 1'b0;
         end
       end
     end
 
-    // one AND-OR per queue, so that no entry waits on the entries before it
+    // One AND-OR per queue, so that no entry waits on the entries before it. A queue with any
+    // outstanding write has exactly one oldest, because the age order is total, so its writer
+    // flag skips the search.
     has_writer_o = '0;
     writer_next  = '0;
     writer_base  = '0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       for (int unsigned e = 0; e < NumAged; e++) begin
-        oldest_of[q][e] = oldest[e] && (entry_queue[e] == queue_t'(q));
-        has_writer_o[q] |= oldest_of[q][e];
+        oldest_of[q][e] = oldest[e] && member[e][q];
+        has_writer_o[q] |= entry_valid[e] && member[e][q];
         writer_next[q] |= {VposW{oldest_of[q][e]}} & entry_next[e];
         writer_base[q] |= {VposW{oldest_of[q][e]}} & entry_base[e];
       end
@@ -162,6 +258,7 @@ module mtm_reserve_frontier
   // the AND-OR merges above take at most one selected entry
   for (genvar q = 0; q < NumQueues; q++) begin : g_check_queue
     `MTM_ASSERT(OneOldestPerQueue, $onehot0(oldest_of[q]))
+    `MTM_ASSERT(WriterHasOldest, has_writer_o[q] == (|oldest_of[q]))
     `MTM_ASSERT(ReleaseNotPastWriter,
                 has_writer_o[q] |->
                 vpos_t'(writer_base[q] - release_i[q]) <= vpos_t'(rsv_ptr_i[q] - release_i[q]))
