@@ -123,13 +123,14 @@ module mtm_reserve_frontier
     localparam int unsigned RefEntry = NumContexts + p;
 
     assign entry_valid[BeCtx] = active_i[BeCtx] && !ring_i[p];
-    assign entry_valid[SchedCtx] = active_i[SchedCtx];
-    assign entry_valid[RefEntry] = ref_pending_i[p];
-
     assign entry_next[BeCtx] = next_i[BeCtx];
     assign entry_base[BeCtx] = base_i[BeCtx];
+
+    assign entry_valid[SchedCtx] = active_i[SchedCtx];
     assign entry_next[SchedCtx] = next_i[SchedCtx];
     assign entry_base[SchedCtx] = base_i[SchedCtx];
+
+    assign entry_valid[RefEntry] = ref_pending_i[p];
     assign entry_next[RefEntry] = ref_vpos_i[p];
     assign entry_base[RefEntry] = ref_vpos_i[p];
 
