@@ -49,6 +49,7 @@ module mtm_ingress
   typedef enum logic [2:0] {
     SchedIdle,
     SchedReserve,
+    SchedDecide,
     SchedHeader,
     SchedData,
     SchedRewrite
@@ -119,6 +120,7 @@ module mtm_ingress
 
   // scheduled reservation
   sched_rsv_req_t sched_rsv_req;
+  logic sched_decide_q;
   logic sched_rsp_due_q;
   logic sched_cancel;
   logic sched_release;
@@ -131,6 +133,7 @@ module mtm_ingress
   sched_end_t active_end_q;
   sched_end_t active_end_d;
   logic wait_valid_q;
+  logic [1:0] wait_stored_q;
   sched_first_t wait_first_q;
   sched_end_t wait_end_q;
   sched_end_t wait_end_d;
@@ -171,6 +174,7 @@ module mtm_ingress
 
   // cut-through fifo
   logic fifo_flush;
+  logic [1:0] fifo_keep;
   logic fifo_pop;
   logic fifo_almost_full;
   logic fifo_head_valid;
@@ -319,6 +323,7 @@ module mtm_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sched_decide_q <= 1'b0;
       sched_rsp_due_q <= 1'b0;
       active_first_q <= '0;
       wait_valid_q <= 1'b0;
@@ -329,7 +334,8 @@ module mtm_ingress
       end else if (sched_promote) begin
         active_first_q <= wait_first_q;
       end
-      sched_rsp_due_q <= sched_rsv_req.valid;
+      sched_decide_q  <= sched_rsv_req.valid;
+      sched_rsp_due_q <= sched_decide_q;
 
       if (sched_wait) begin
         wait_valid_q <= 1'b1;
@@ -416,6 +422,21 @@ module mtm_ingress
   end
 
   // cut-through fifo
+  // A frame refused while the next one waits has ended, and the words behind it belong to the
+  // waiting frame. Its first words can be stored before the response comes, so the flush keeps
+  // them, at most two (checked below).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_stored_q <= '0;
+    end else if (sched_wait || sched_promote) begin
+      wait_stored_q <= '0;
+    end else if (sched_beat && wait_valid_q && (wait_stored_q != '1)) begin
+      wait_stored_q <= wait_stored_q + 2'd1;
+    end
+  end
+
+  assign fifo_keep = wait_valid_q ? wait_stored_q : '0;
+
   mtm_ingress_ctfifo #(
       .Depth    (CtFifoWords),
       .HeadDepth(CtHeadWords)
@@ -423,6 +444,7 @@ module mtm_ingress
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (fifo_flush),
+      .keep_i       (fifo_keep),
       .push_i       (sched_beat),
       .push_data_i  (in_q.data),
       .almost_full_o(fifo_almost_full),
@@ -474,7 +496,9 @@ module mtm_ingress
     unique case (sched_state_q)
       SchedIdle: ;
 
-      SchedReserve: begin
+      SchedReserve: sched_state_d = SchedDecide;
+
+      SchedDecide: begin
         sched_req_d = '{
             valid: 1'b1,
             cls: ClassScheduled,
@@ -637,10 +661,17 @@ module mtm_ingress
   `MTM_ASSERT(SchedWaitOnlyOne, sched_wait |-> (!wait_valid_q || sched_promote))
   `MTM_ASSERT(SchedStartAfterEnd, sched_start |-> !rx_done)
   `MTM_ASSERT(SchedKillOnlyActive, rx_kill |-> !(in_q.valid && in_q.sched && in_q.first))
+  `MTM_ASSERT(SchedDecideAfterReq, sched_rsv_req.valid |=> (sched_state_q == SchedDecide))
+  `MTM_ASSERT(SchedDecideOneCycle,
+              (sched_state_q == SchedDecide) |=> (sched_state_q == SchedHeader))
+  `MTM_ASSERT(SchedDecidePending, sched_decide_q == (sched_state_q == SchedDecide))
   `MTM_ASSERT(SchedRspOnTime, sched_rsv_rsp_i.valid == sched_rsp_due_q)
   `MTM_ASSERT(SchedHeaderAtRsp, sched_rsp_due_q |-> (sched_state_q == SchedHeader))
+  `MTM_ASSERT(SchedOpenAtRsp, sched_rsp_due_q |-> (sched_req_q.valid && !sched_req_q.rewrite))
   `MTM_ASSERT(SchedNoGrantRefused, sched_cancel |-> !wr_gnt_i)
-  `MTM_ASSERT(SchedContextFree, (sched_state_q == SchedReserve) |-> !sched_req_q.valid)
+  `MTM_ASSERT(SchedContextFree,
+              (sched_state_q inside {SchedReserve, SchedDecide}) |-> !sched_req_q.valid)
+  `MTM_ASSERT(SchedKeepWaiting, fifo_flush |-> (fifo_keep <= 2'd2))
 
   // write slot
   assign sched_hold = sched_req_q.valid && !wr_gnt_i && !sched_cancel;
@@ -660,6 +691,7 @@ module mtm_ingress
   `MTM_COVER(SchedBusyDrop, rx_evt.sched_full)
   `MTM_COVER(SchedWaiting, sched_wait)
   `MTM_COVER(SchedCancelKeepsNext, sched_cancel && wait_valid_q)
+  `MTM_COVER(SchedCancelKeepsTwo, sched_cancel && (fifo_keep == 2'd2))
   `MTM_COVER(SchedWaitEndsWhileWaiting, rx_done && wait_valid_q && !sched_promote)
 
 endmodule

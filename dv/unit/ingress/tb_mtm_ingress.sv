@@ -3,6 +3,8 @@ module tb_mtm_ingress;
 
   localparam int unsigned EvtW = $bits(ing_evt_t);
   localparam int unsigned RspDelay = 3;
+  // a scheduled request made in cycle R is answered in R + SchedRspDelay
+  localparam int unsigned SchedRspDelay = 2;
   localparam int StagingFrames = 64;
 
   typedef struct packed {
@@ -38,6 +40,7 @@ module tb_mtm_ingress;
   stream_cfg_t [NumStreams-1:0] stream_cfg = '0;
   sched_rsv_req_t sched_rsv_req;
   sched_rsv_rsp_t sched_rsv_rsp = '0;
+  sched_rsv_rsp_t sched_rsp_decided = '0;
   be_rsv_req_t be_rsv_req;
   logic be_rsv_ack;
   be_rsv_rsp_t be_rsv_rsp = '0;
@@ -98,6 +101,7 @@ module tb_mtm_ingress;
   );
 
   // reserve model
+  // The reserve decides a scheduled request in the cycle after it and answers one cycle later.
   // A refused scheduled header is ignored, as the reserve does.
   assign wr_gnt = wr_req.valid && gnt_allow && !gnt_block && !(rewrite_block && wr_req.rewrite) &&
       !((wr_req.cls == ClassScheduled) && sched_rsv_rsp.valid && !sched_rsv_rsp.ok);
@@ -116,7 +120,8 @@ module tb_mtm_ingress;
 
   // reserve responses and checks
   always @(posedge clk) begin
-    sched_rsv_rsp <= '0;
+    sched_rsv_rsp <= sched_rsp_decided;
+    sched_rsp_decided <= '0;
     be_rsv_rsp <= '0;
     be_rsp_pipe <= be_rsp_pipe << 1;
     for (int i = RspDelay - 1; i > 0; i--) be_rsp_status[i] <= be_rsp_status[i-1];
@@ -147,8 +152,8 @@ module tb_mtm_ingress;
         if (sched_rsv_req.dest != e.dest || sched_rsv_req.words != e.words) begin
           fail($sformatf("sched request %p, expected %p", sched_rsv_req, e));
         end
-        sched_rsv_rsp <= '{valid: 1'b1, ok: e.ok};
-        if (!e.ok) sched_release_cycle = cycle + 1;
+        sched_rsp_decided <= '{valid: 1'b1, ok: e.ok};
+        if (!e.ok) sched_release_cycle = cycle + SchedRspDelay;
       end
     end
 
@@ -185,18 +190,19 @@ module tb_mtm_ingress;
           checked_sched++;
         end
 
-        // with every grant given, each word leaves as early as its beat allows
+        // with every grant given, the header goes with the response and each data word leaves as
+        // early as its beat allows
         if (exact_timing) begin
           int unsigned want;
           if (sched_expect_header) begin
             sched_c0 = sched_beat_cycle[0];
-            want = sched_c0 + 2;
+            want = sched_c0 + 1 + SchedRspDelay;
             sched_word_index = 0;
           end else if (wr_req.rewrite) begin
             want = sched_prev_cycle + 1;
           end else begin
             automatic int unsigned beat_cycle = sched_beat_cycle.pop_front();
-            want = (sched_word_index == 0) ? sched_c0 + 3 : beat_cycle + 2;
+            want = (sched_word_index == 0) ? sched_c0 + 2 + SchedRspDelay : beat_cycle + 2;
             if (want < sched_prev_cycle + 1) want = sched_prev_cycle + 1;
             sched_word_index++;
           end
@@ -501,17 +507,27 @@ module tb_mtm_ingress;
     gnt_percent = 100;
     if (sched_waited != waited_before + 6) fail("not every second frame waited");
 
-    // a waiting frame is refused while the next one arrives in its request cycle
-    gnt_block = 1'b1;
-    rewrite_block = 1'b1;
-    sched_frame(120, 3, 9, .gap_max(0));
-    sched_frame(100, 5, 9, .gap_max(0), .ok(1'b0));
-    gnt_block = 1'b0;
-    while (!(wr_req.valid && wr_req.rewrite)) @(negedge clk);
-    rewrite_block = 1'b0;
-    @(negedge clk);
-    sched_frame(90, 6, 3, .gap_max(0));
-    drain();
+    // a waiting frame is refused while the next one arrives from the release cycle of the frame
+    // before to its response cycle, so up to two words of the next frame precede the refusal
+    for (int delay = 0; delay < 4; delay++) begin
+      gnt_block = 1'b1;
+      rewrite_block = 1'b1;
+      sched_frame(120, 3, 9, .gap_max(0));
+      sched_frame(100, 5, 9, .gap_max(0), .ok(1'b0));
+      gnt_block = 1'b0;
+      while (!(wr_req.valid && wr_req.rewrite)) @(negedge clk);
+      rewrite_block = 1'b0;
+      repeat (delay) @(negedge clk);
+      sched_frame(90, 6, 3, .gap_max(0));
+      drain();
+    end
+
+    // a short frame is refused while the next one follows it directly
+    for (int len = 4; len <= 12; len += 4) begin
+      sched_frame(len, 2, 3, .gap_max(0), .ok(1'b0));
+      sched_frame(70, 4, 3, .gap_max(0));
+      drain();
+    end
 
     // 64 minimum frames fill the staging while no reservation is taken
     ack_hold = 1'b1;
