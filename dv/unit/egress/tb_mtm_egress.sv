@@ -6,6 +6,7 @@ module tb_mtm_egress;
   localparam int AgeLimit = (1 << AgeW) - 1;
   localparam int MaxCycles = 900000;
   localparam int ReopenLatency = 8;
+  localparam int ReserveLatency = 11;
   localparam int RandomFrames = 120;
   localparam int PoolWords = PoolSegBanks * BankWords;
 
@@ -95,6 +96,7 @@ module tb_mtm_egress;
     int rewrite;
     int last_write;
     int c0;
+    int reserved;
     bit outputs;
     bit expect_errored;
     int start_mode;
@@ -430,6 +432,8 @@ module tb_mtm_egress;
   endfunction
 
   // cut-through writer: line rate from an accumulator phase, or one word every period cycles
+  // The frame is reserved in the cycle after its first ingress beat c0 and placed at the end of
+  // the cycle after that, and its header is written in the cycle of the response.
   function automatic frame_c plan_sched(int c0, int len, int max_len, int phase, int period,
                                         bit errored, int gap_after, int gap_len);
     frame_c f;
@@ -440,9 +444,10 @@ module tb_mtm_egress;
     f = new_frame(1'b1, len, (max_len + 3) / 4 + 1);
     words = (len + 3) / 4;
     f.c0 = c0;
+    f.reserved = c0 + 1;
     f.errored = errored;
-    f.created = c0 + 2;
-    f.hdr_write = c0 + 2;
+    f.created = f.reserved + 2;
+    f.hdr_write = f.reserved + 2;
     arrive.push_back(c0);
     acc = phase;
     n   = 0;
@@ -459,12 +464,17 @@ module tb_mtm_egress;
       end
     end
     for (int k = 0; k < words; k++) begin
-      f.data_write.push_back(arrive[k] + 3 + ((gap_len > 0 && k >= gap_after) ? gap_len : 0));
+      f.data_write.push_back(arrive[k] + 4 + ((gap_len > 0 && k >= gap_after) ? gap_len : 0));
     end
     f.last_write = f.data_write[words-1];
     f.rewrite = f.last_write + 1;
     f.expect_errored = errored;
     return f;
+  endfunction
+
+  // first beat of a scheduled frame whose gate is open and whose egress is idle
+  function automatic int ct_start(frame_c f);
+    return f.reserved + ReserveLatency;
   endfunction
 
   // best-effort writer: header and data one word a cycle
@@ -1226,7 +1236,7 @@ module tb_mtm_egress;
       f   = plan_sched(c0, len, 1522, phases[i], 0, 1'b0, 0, 0);
       if (f.data_write[1] - f.data_write[0] == 2) phase2++;
       if (f.data_write[1] - f.data_write[0] == 3) phase3++;
-      expect_frame(f, StartExact, c0 + int'(CtLatency));
+      expect_frame(f, StartExact, ct_start(f));
       drain();
     end
     if (phase2 == 0 || phase3 == 0) $fatal(1, "phase sweep missed a second-word case");
@@ -1267,7 +1277,7 @@ module tb_mtm_egress;
     f = plan_sched(c0, 100, 1522, 0, 4, 1'b0, 0, 0);
     expect_frame(f, StartNotBefore, f.rewrite + 1);
     drain();
-    if (f.first_valid <= c0 + int'(CtLatency)) $fatal(1, "slow writer was not refused");
+    if (f.first_valid <= ct_start(f)) $fatal(1, "slow writer was not refused");
     if (count_underrun != underruns) $fatal(1, "refused frame underran");
   endtask
 
@@ -1280,7 +1290,7 @@ module tb_mtm_egress;
     skipped_before = count_ct_skipped;
     c0 = cycle + 3;
     f = plan_sched(c0, 150, 1522, 40, 0, 1'b1, 0, 0);
-    expect_frame(f, StartExact, c0 + int'(CtLatency));
+    expect_frame(f, StartExact, ct_start(f));
     drain();
     if (count_ct_errored != errored_before + 1) $fatal(1, "ct_errored not counted");
 
@@ -1292,7 +1302,7 @@ module tb_mtm_egress;
     if (count_ct_skipped != skipped_before + 1) $fatal(1, "ct_skipped not counted");
     c0 = cycle + 3;
     f  = plan_sched(c0, 70, 1522, 100, 0, 1'b0, 0, 0);
-    expect_frame(f, StartExact, c0 + int'(CtLatency));
+    expect_frame(f, StartExact, ct_start(f));
     drain();
   endtask
 
@@ -1304,7 +1314,7 @@ module tb_mtm_egress;
     c0 = cycle + 3;
     f = plan_sched(c0, 120, 1522, 20, 0, 1'b0, 8, 30);
     f.expect_errored = 1'b1;
-    expect_frame(f, StartExact, c0 + int'(CtLatency));
+    expect_frame(f, StartExact, ct_start(f));
     drain();
     if (count_underrun != start_count + 1)
       $fatal(1, "underrun counted %0d times", count_underrun - start_count);
@@ -1325,7 +1335,7 @@ module tb_mtm_egress;
     watch_bank = int'(fixed_bank(queue_t'(queue_index(1'b1)), vpos_t'(second.base)));
     watch_row = int'(fixed_row(vpos_t'(second.base)));
     watch_reads = 0;
-    expect_frame(first, StartExact, c0 + int'(CtLatency));
+    expect_frame(first, StartExact, ct_start(first));
     expect_frame(second, StartAny, 0);
     drain();
     if (watch_reads != 1) $fatal(1, "second header read %0d times, want 1", watch_reads);
@@ -1343,12 +1353,12 @@ module tb_mtm_egress;
     f  = plan_sched(c0, 200, 1522, 3, 0, 1'b0, 0, 0);
     expect_frame(f, StartAfterPrevious, 0);
     drain();
-    if (f.first_valid <= c0 + int'(CtLatency)) $fatal(1, "busy case started early");
+    if (f.first_valid <= ct_start(f)) $fatal(1, "busy case started early");
   endtask
 
   // first beat after the scheduled gate opens in cycle g on an idle egress
   function automatic int reopen_start(frame_c f, int g);
-    return (g + ReopenLatency > f.c0 + int'(CtLatency)) ? g + ReopenLatency : f.c0 + int'(CtLatency);
+    return (g + ReopenLatency > ct_start(f)) ? g + ReopenLatency : ct_start(f);
   endfunction
 
   // the assignment lands in the next tick, so the gate status changes in cycle + 1
@@ -1365,7 +1375,7 @@ module tb_mtm_egress;
     c0 = cycle + 3;
     set_sched_gate(1'b0, g);
     f = plan_sched(c0, 300, 1522, 50, 0, 1'b0, 0, 0);
-    wait_cycles(c0 + int'(CtLatency) + 4 - cycle);
+    wait_cycles(ct_start(f) + 4 - cycle);
     set_sched_gate(1'b1, g);
     expect_frame(f, StartExact, reopen_start(f, g));
     drain();
@@ -1374,11 +1384,11 @@ module tb_mtm_egress;
     c0 = cycle + 3;
     set_sched_gate(1'b0, g);
     f = plan_sched(c0, 120, 1522, 90, 0, 1'b0, 0, 0);
-    wait_cycles(c0 + 3 - cycle);
+    wait_cycles(f.created + 1 - cycle);
     set_sched_gate(1'b1, g);
     expect_frame(f, StartExact, reopen_start(f, g));
     drain();
-    if (f.first_valid != c0 + int'(CtLatency) + 1) $fatal(1, "early opening case not exercised");
+    if (f.first_valid != ct_start(f) + 1) $fatal(1, "early opening case not exercised");
   endtask
 
   // the best-effort gate opens in cycle g, the first-beat cycle of a query answered in g - 1
@@ -1407,10 +1417,10 @@ module tb_mtm_egress;
     watch_bank = int'(fixed_bank(queue_t'(queue_index(1'b1)), vpos_t'(f.base)));
     watch_row = int'(fixed_row(vpos_t'(f.base)));
     watch_reads = 0;
-    wait_cycles(c0 + 5 - cycle);
+    wait_cycles(f.created + 3 - cycle);
     set_sched_gate(1'b0, g);
     for (int i = 0; i < 3; i++) begin
-      be[i] = plan_be(c0 + 20 + 40 * i, 100 + 4 * i);
+      be[i] = plan_be(f.created + 18 + 40 * i, 100 + 4 * i);
       expect_frame(be[i], StartAny, 0);
     end
     wait_cycles(c0 + 500 - cycle);
@@ -1434,7 +1444,7 @@ module tb_mtm_egress;
       int c0;
       c0 = cycle + 3;
       f  = plan_sched(c0, 64 + 97 * i, 1522, (i * 53 + 7) % 125, 0, 1'b0, 0, 0);
-      expect_frame(f, StartExact, c0 + int'(CtLatency));
+      expect_frame(f, StartExact, ct_start(f));
       drain();
     end
     mac_fast = 1'b0;
@@ -1455,7 +1465,7 @@ module tb_mtm_egress;
       for (int k = 12; k < f.data_write.size(); k++) f.data_write[k] = f.data_write[k-1] + 4;
       f.last_write = f.data_write[f.data_write.size()-1];
       f.rewrite = f.last_write + 1;
-      expect_frame(f, StartExact, c0 + int'(CtLatency));
+      expect_frame(f, StartExact, ct_start(f));
       drain();
       if (!f.port_underrun) $fatal(1, "slow writer did not miss a due beat");
     end
@@ -1502,7 +1512,7 @@ module tb_mtm_egress;
       stall_case(f, StartNotBefore, f.last_write + 1, StallBeat, len, -1, 0);
       c0 = cycle + 3;
       f  = plan_sched(c0, 1200, 1522, (len * 37) % 125, 0, 1'b0, 0, 0);
-      stall_case(f, StartExact, c0 + int'(CtLatency), StallBeat, len, -1, 0);
+      stall_case(f, StartExact, ct_start(f), StallBeat, len, -1, 0);
     end
     $display("MAC stall: %0d unicast and %0d scheduled frames held %0d to %0d cycles", 2 * NumPorts,
              2 * NumPorts, StallFirst, StallFirst + 2 * NumPorts - 1);
@@ -1531,7 +1541,7 @@ module tb_mtm_egress;
           f.last_write = f.data_write[f.data_write.size()-1];
           f.rewrite = f.last_write + 1;
           mac_pattern = mac_pattern_e'(pattern);
-          expect_frame(f, StartExact, c0 + int'(CtLatency));
+          expect_frame(f, StartExact, ct_start(f));
           drain();
           mac_pattern = MacFree;
           if (!f.port_underrun || count_underrun != underruns + 1) begin
@@ -1555,13 +1565,13 @@ module tb_mtm_egress;
       int c0;
       c0 = cycle + 3;
       f  = plan_sched(c0, 600, 1522, (j * 41) % 125, 0, 1'b0, 0, 0);
-      stall_case(f, StartExact, c0 + int'(CtLatency), j, 2, -1, 0);
+      stall_case(f, StartExact, ct_start(f), j, 2, -1, 0);
       frames++;
     end
     $display("two-cycle hold behind a line-rate writer: %0d scheduled frames", frames);
   endtask
 
-  // Ingress word k of the frame is written at c0 + off(k) + 3, with off(0) = 0 and
+  // Ingress word k of the frame is written at c0 + off(k) + 4, with off(0) = 0 and
   // off(k) = max(off(k - 1) + 1, ceil(2.048 k) + delay[k] - 4), so a delay of 4 is line rate from
   // the first word and a smaller one runs ahead of it.
   function automatic void deliver_ahead(frame_c f, int delay[$]);
@@ -1572,7 +1582,7 @@ module tb_mtm_egress;
       at = (256 * k + 124) / 125 + delay[k] - 4;
       if (at < off + 1) at = off + 1;
       off = at;
-      f.data_write[k] = f.c0 + off + 3;
+      f.data_write[k] = f.c0 + off + 4;
     end
     f.last_write = f.data_write[f.data_write.size()-1];
     f.rewrite = f.last_write + 1;
@@ -1596,7 +1606,7 @@ module tb_mtm_egress;
       else delay.push_back(((k - 96) / 5 < 4) ? (k - 96) / 5 : 4);
     end
     deliver_ahead(f, delay);
-    stall_case(f, StartExact, c0 + int'(CtLatency), 100, 2, -1, 0);
+    stall_case(f, StartExact, ct_start(f), 100, 2, -1, 0);
     if (restarts_kept != kept + 1) $fatal(1, "frame %0d: the MAC was not ahead at its restart", f.id);
     $display("writer ahead of line rate: first beat in cycle c0 + %0d, beat 100 taken in c0 + %0d",
              f.first_valid - c0, stall_from[0] + 2 - c0);
@@ -1626,7 +1636,7 @@ module tb_mtm_egress;
         delay.push_back(d);
       end
       deliver_ahead(f, delay);
-      stall_case(f, StartExact, c0 + int'(CtLatency), 20 + int'($urandom_range(words - 40)), 2, -1,
+      stall_case(f, StartExact, ct_start(f), 20 + int'($urandom_range(words - 40)), 2, -1,
                  0);
     end
     $display("writer ahead of line rate, one beat held two cycles: %0d scheduled frames, %0d of them ahead of the due count at the restart",
@@ -1673,7 +1683,7 @@ module tb_mtm_egress;
         1: begin
           c0 = cycle + 3;
           f  = plan_sched(c0, len, 1522, int'($urandom_range(124)), 0, 1'b0, 0, 0);
-          expect_frame(f, StartExact, c0 + int'(CtLatency));
+          expect_frame(f, StartExact, ct_start(f));
         end
         default: begin
           f = plan_ring(cycle + 2, len, 5, 1'b0);
@@ -1734,7 +1744,7 @@ module tb_mtm_egress;
     c0 = cycle + 3;
     set_sched_gate(1'b0, unused);
     race_sched = plan_sched(c0, sched_len, 1522, 77, 0, 1'b0, 0, 0);
-    g = c0 + 200;
+    g = race_sched.created + 198;
     race_g = g;
     first_fit_query = -1;
     be_open_from = fit_never ? g + 100000 : g + fit_offset + 2;
