@@ -74,6 +74,17 @@ module mtm_ingress
     logic fcs_error;
   } sched_cause_t;
 
+  // scheduled beat in the receive stage
+  typedef struct packed {
+    logic  valid;
+    logic  first;
+    logic  last;
+    logic  fcs_error;
+    logic  bad_keep;
+    len_t  bytes;
+    word_t data;
+  } rx_beat_t;
+
   // first-beat record of a scheduled frame
   typedef struct packed {
     port_t  dest;
@@ -139,10 +150,14 @@ module mtm_ingress
   sched_end_t wait_end_d;
 
   // scheduled frame receive
+  rx_beat_t rx_q;
+  rx_beat_t rx_d;
+  logic rx_wait_q;
   logic sched_beat;
   logic rx_open_q;
   rsv_t rx_count_q;
   logic rx_bad_keep_q;
+  rsv_t in_limit_q;
   rsv_t rx_limit_q;
   logic rx_kill;
   logic rx_done;
@@ -174,7 +189,7 @@ module mtm_ingress
 
   // cut-through fifo
   logic fifo_flush;
-  logic [1:0] fifo_keep;
+  logic fifo_keep;
   logic fifo_pop;
   logic fifo_almost_full;
   logic fifo_head_valid;
@@ -277,12 +292,12 @@ module mtm_ingress
     if (!rst_ni) begin
       rx_state_q <= RxDiscard;
       in_q <= '0;
-      rx_limit_q <= '0;
+      in_limit_q <= '0;
     end else begin
       rx_state_q <= rx_state_d;
       in_q <= in_d;
       if (accept_sched) begin
-        rx_limit_q <= sched_words - rsv_t'(1);
+        in_limit_q <= sched_words - rsv_t'(1);
       end
     end
   end
@@ -346,19 +361,49 @@ module mtm_ingress
     end
   end
 
+  // scheduled receive stage
+  // Scheduled beats pass one more register before the fifo, so each data word is written one
+  // cycle later, in step with the response in R + 2. The egress start check counts the words
+  // written since the context was created and relies on that.
+  assign rx_d = '{
+          valid: in_q.valid && in_q.sched,
+          first: in_q.first,
+          last: in_q.last,
+          fcs_error: in_q.fcs_error,
+          bad_keep: beat_bad_keep,
+          bytes: beat_bytes,
+          data: in_q.data
+      };
+
+  // A beat in the stage was accepted two cycles before, and its frame was the newest one then.
+  // It is the waiting frame if a frame waited in the cycle before and was not promoted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_q <= '0;
+      rx_wait_q <= 1'b0;
+      rx_limit_q <= '0;
+    end else begin
+      rx_q <= rx_d;
+      rx_wait_q <= wait_valid_q && !sched_promote;
+      if (in_q.valid && in_q.sched && in_q.first) begin
+        rx_limit_q <= in_limit_q;
+      end
+    end
+  end
+
   // scheduled receive
   // A refused frame stops storing its remaining beats. When another frame waits, the refused
-  // frame has already ended and the beat in the input register belongs to the waiting frame.
-  assign rx_kill = sched_cancel && !wait_valid_q;
-  assign sched_beat = in_q.valid && in_q.sched && (in_q.first || rx_open_q) && !rx_kill;
-  assign sched_index = in_q.first ? '0 : rx_count_q;
+  // frame has already ended and the beat in the stage belongs to the waiting frame.
+  assign rx_kill = sched_cancel && !rx_wait_q;
+  assign sched_beat = rx_q.valid && (rx_q.first || rx_open_q) && !rx_kill;
+  assign sched_index = rx_q.first ? '0 : rx_count_q;
   assign sched_count = sched_index + rsv_t'(1);
-  assign sched_trunc = !in_q.last && ((sched_count == rx_limit_q) || fifo_almost_full);
-  assign sched_final = in_q.last || sched_trunc;
-  assign sched_len = len_t'(sched_index) * len_t'(WordBytes) + beat_bytes;
-  assign sched_bad_keep = (!in_q.first && rx_bad_keep_q) || beat_bad_keep;
+  assign sched_trunc = !rx_q.last && ((sched_count == rx_limit_q) || fifo_almost_full);
+  assign sched_final = rx_q.last || sched_trunc;
+  assign sched_len = len_t'(sched_index) * len_t'(WordBytes) + rx_q.bytes;
+  assign sched_bad_keep = (!rx_q.first && rx_bad_keep_q) || rx_q.bad_keep;
   assign sched_runt = !sched_trunc && (sched_len < len_t'(MinFrameBytes));
-  assign sched_fcs = in_q.last && in_q.fcs_error;
+  assign sched_fcs = rx_q.last && rx_q.fcs_error;
   assign rx_done = sched_beat && sched_final;
 
   assign sched_cause = '{
@@ -391,7 +436,7 @@ module mtm_ingress
   end
 
   // frame end records
-  // The received frame is the waiting one unless it is handed the context in this cycle.
+  // The frame in the stage is the waiting one unless it is handed the context in this cycle.
   always_comb begin
     active_end_d = active_end_q;
     wait_end_d   = wait_end_q;
@@ -404,7 +449,7 @@ module mtm_ingress
     if (sched_wait) begin
       wait_end_d = '0;
     end
-    if (rx_done && wait_valid_q && !sched_promote) begin
+    if (rx_done && rx_wait_q && !sched_promote) begin
       wait_end_d = rx_end;
     end else if (rx_done) begin
       active_end_d = rx_end;
@@ -423,19 +468,19 @@ module mtm_ingress
 
   // cut-through fifo
   // A frame refused while the next one waits has ended, and the words behind it belong to the
-  // waiting frame. Its first words can be stored before the response comes, so the flush keeps
-  // them, at most two (checked below).
+  // waiting frame. When that frame arrived in the cycle the refused one was promoted, its first
+  // word is stored before the response comes, so the flush keeps it (at most one, checked below).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_stored_q <= '0;
     end else if (sched_wait || sched_promote) begin
       wait_stored_q <= '0;
-    end else if (sched_beat && wait_valid_q && (wait_stored_q != '1)) begin
+    end else if (sched_beat && rx_wait_q && (wait_stored_q != '1)) begin
       wait_stored_q <= wait_stored_q + 2'd1;
     end
   end
 
-  assign fifo_keep = wait_valid_q ? wait_stored_q : '0;
+  assign fifo_keep = wait_valid_q && (wait_stored_q != '0);
 
   mtm_ingress_ctfifo #(
       .Depth    (CtFifoWords),
@@ -446,7 +491,7 @@ module mtm_ingress
       .flush_i      (fifo_flush),
       .keep_i       (fifo_keep),
       .push_i       (sched_beat),
-      .push_data_i  (in_q.data),
+      .push_data_i  (rx_q.data),
       .almost_full_o(fifo_almost_full),
       .pop_i        (fifo_pop),
       .head_valid_o (fifo_head_valid),
@@ -660,7 +705,7 @@ module mtm_ingress
   `MTM_ASSERT(SchedWaitBehindContext, wait_valid_q |-> (sched_state_q != SchedIdle))
   `MTM_ASSERT(SchedWaitOnlyOne, sched_wait |-> (!wait_valid_q || sched_promote))
   `MTM_ASSERT(SchedStartAfterEnd, sched_start |-> !rx_done)
-  `MTM_ASSERT(SchedKillOnlyActive, rx_kill |-> !(in_q.valid && in_q.sched && in_q.first))
+  `MTM_ASSERT(SchedKillOnlyActive, rx_kill |-> !(rx_q.valid && rx_q.first))
   `MTM_ASSERT(SchedDecideAfterReq, sched_rsv_req.valid |=> (sched_state_q == SchedDecide))
   `MTM_ASSERT(SchedDecideOneCycle,
               (sched_state_q == SchedDecide) |=> (sched_state_q == SchedHeader))
@@ -671,7 +716,7 @@ module mtm_ingress
   `MTM_ASSERT(SchedNoGrantRefused, sched_cancel |-> !wr_gnt_i)
   `MTM_ASSERT(SchedContextFree,
               (sched_state_q inside {SchedReserve, SchedDecide}) |-> !sched_req_q.valid)
-  `MTM_ASSERT(SchedKeepWaiting, fifo_flush |-> (fifo_keep <= 2'd2))
+  `MTM_ASSERT(SchedKeepWaiting, fifo_flush |-> (!wait_valid_q || (wait_stored_q <= 2'd1)))
 
   // write slot
   assign sched_hold = sched_req_q.valid && !wr_gnt_i && !sched_cancel;
@@ -691,7 +736,7 @@ module mtm_ingress
   `MTM_COVER(SchedBusyDrop, rx_evt.sched_full)
   `MTM_COVER(SchedWaiting, sched_wait)
   `MTM_COVER(SchedCancelKeepsNext, sched_cancel && wait_valid_q)
-  `MTM_COVER(SchedCancelKeepsTwo, sched_cancel && (fifo_keep == 2'd2))
-  `MTM_COVER(SchedWaitEndsWhileWaiting, rx_done && wait_valid_q && !sched_promote)
+  `MTM_COVER(SchedCancelKeepsStored, sched_cancel && fifo_keep)
+  `MTM_COVER(SchedWaitEndsWhileWaiting, rx_done && rx_wait_q && !sched_promote)
 
 endmodule

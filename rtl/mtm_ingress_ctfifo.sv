@@ -6,17 +6,17 @@ module mtm_ingress_ctfifo
     parameter int unsigned Depth = 512,
     parameter int unsigned HeadDepth = 3
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
-    input  logic        flush_i,
-    input  logic  [1:0] keep_i,
-    input  logic        push_i,
-    input  word_t       push_data_i,
-    output logic        almost_full_o,
-    input  logic        pop_i,
-    output logic        head_valid_o,
-    output logic        head_bypass_o,
-    output word_t       head_data_o
+    input  logic  clk_i,
+    input  logic  rst_ni,
+    input  logic  flush_i,
+    input  logic  keep_i,
+    input  logic  push_i,
+    input  word_t push_data_i,
+    output logic  almost_full_o,
+    input  logic  pop_i,
+    output logic  head_valid_o,
+    output logic  head_bypass_o,
+    output word_t head_data_o
 );
 
   localparam int unsigned AddrW = $clog2(Depth);
@@ -46,7 +46,7 @@ module mtm_ingress_ctfifo
   logic append;
   word_t append_data;
   head_count_t kept;
-  word_t [1:0] recent_q;
+  word_t recent_q;
   count_t stored;
 
   // routing
@@ -84,21 +84,15 @@ module mtm_ingress_ctfifo
     end
     head_count_d = kept + head_count_t'(append);
 
-    // The youngest keep_i stored words and a word pushed with the flush belong to the next
-    // frame, so they are kept.
+    // The youngest stored word when keep_i is set and a word pushed with the flush belong to
+    // the next frame, so they are kept.
     if (flush_i) begin
-      unique case (keep_i)
-        2'd1: begin
-          head_d[0] = recent_q[0];
-          head_d[1] = push_data_i;
-        end
-        2'd2: begin
-          head_d[0] = recent_q[1];
-          head_d[1] = recent_q[0];
-          head_d[2] = push_data_i;
-        end
-        default: head_d[0] = push_data_i;
-      endcase
+      if (keep_i) begin
+        head_d[0] = recent_q;
+        head_d[1] = push_data_i;
+      end else begin
+        head_d[0] = push_data_i;
+      end
       head_count_d = head_count_t'(keep_i) + head_count_t'(push_i);
     end
   end
@@ -129,7 +123,7 @@ module mtm_ingress_ctfifo
   always_ff @(posedge clk_i) begin
     head_q <= head_d;
     if (push_i) begin
-      recent_q <= {recent_q[0], push_data_i};
+      recent_q <= push_data_i;
     end
   end
 
@@ -152,13 +146,12 @@ module mtm_ingress_ctfifo
   `MTM_ASSERT(CtFifoNoOverflow, ram_wr |-> (ram_count_q < count_t'(Depth)))
   `MTM_ASSERT(CtFifoNoUnderflow, pop_i |-> head_valid_o)
   `MTM_ASSERT(CtFifoNoPopAtFlush, flush_i |-> !pop_i)
-  `MTM_ASSERT(CtFifoKeepBound, flush_i |-> (int'(keep_i) < int'(HeadDepth)))
-  `MTM_ASSERT(CtFifoKeepStored, flush_i |-> (count_t'(keep_i) <= stored))
+  `MTM_ASSERT(CtFifoKeepStored, (flush_i && keep_i) |-> (stored != '0))
   `MTM_ASSERT(CtFifoHeadRoom, inflight_q |-> (kept < head_count_t'(HeadDepth)))
   `MTM_ASSERT_KNOWN(CtFifoHeadKnown, head_valid_o ? head_data_o : '0)
   `MTM_COVER(CtFifoBypass, bypass)
   `MTM_COVER(CtFifoRamUsed, ram_wr)
   `MTM_COVER(CtFifoFlushKeepsPush, flush_i && push_i)
-  `MTM_COVER(CtFifoFlushKeepsStored, flush_i && (keep_i != '0))
+  `MTM_COVER(CtFifoFlushKeepsStored, flush_i && keep_i)
 
 endmodule

@@ -5,6 +5,8 @@ module tb_mtm_ingress;
   localparam int unsigned RspDelay = 3;
   // a scheduled request made in cycle R is answered in R + SchedRspDelay
   localparam int unsigned SchedRspDelay = 2;
+  // a scheduled data word is written no earlier than this many cycles after its beat
+  localparam int unsigned SchedWordDelay = 3;
   localparam int StagingFrames = 64;
 
   typedef struct packed {
@@ -202,7 +204,8 @@ module tb_mtm_ingress;
             want = sched_prev_cycle + 1;
           end else begin
             automatic int unsigned beat_cycle = sched_beat_cycle.pop_front();
-            want = (sched_word_index == 0) ? sched_c0 + 2 + SchedRspDelay : beat_cycle + 2;
+            want = (sched_word_index == 0) ? sched_c0 + 2 + SchedRspDelay :
+                beat_cycle + SchedWordDelay;
             if (want < sched_prev_cycle + 1) want = sched_prev_cycle + 1;
             sched_word_index++;
           end
@@ -508,7 +511,7 @@ module tb_mtm_ingress;
     if (sched_waited != waited_before + 6) fail("not every second frame waited");
 
     // a waiting frame is refused while the next one arrives from the release cycle of the frame
-    // before to its response cycle, so up to two words of the next frame precede the refusal
+    // before to its response cycle, so one word of the next frame can precede the refusal
     for (int delay = 0; delay < 4; delay++) begin
       gnt_block = 1'b1;
       rewrite_block = 1'b1;
@@ -526,6 +529,15 @@ module tb_mtm_ingress;
     for (int len = 4; len <= 12; len += 4) begin
       sched_frame(len, 2, 3, .gap_max(0), .ok(1'b0));
       sched_frame(70, 4, 3, .gap_max(0));
+      drain();
+    end
+
+    // a refused one-beat frame, then after 0 to 3 idle cycles a 16-beat frame and a third frame
+    for (int gap = 0; gap < 4; gap++) begin
+      sched_frame(4, 2, 3, .gap_max(0), .ok(1'b0));
+      idle(gap);
+      sched_frame(64, 4, 3, .gap_max(0));
+      sched_frame(68, 5, 9, .gap_max(0));
       drain();
     end
 
