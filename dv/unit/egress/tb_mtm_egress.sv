@@ -433,7 +433,9 @@ module tb_mtm_egress;
 
   // cut-through writer: line rate from an accumulator phase, or one word every period cycles
   // The frame is reserved in the cycle after its first ingress beat c0 and placed at the end of
-  // the cycle after that, and its header is written in the cycle of the response.
+  // the cycle after that, and its header is written in the cycle of the response. The first data
+  // word follows the header, and every later word is written 3 cycles after its beat, or one
+  // cycle after the word before it.
   function automatic frame_c plan_sched(int c0, int len, int max_len, int phase, int period,
                                         bit errored, int gap_after, int gap_len);
     frame_c f;
@@ -464,7 +466,10 @@ module tb_mtm_egress;
       end
     end
     for (int k = 0; k < words; k++) begin
-      f.data_write.push_back(arrive[k] + 4 + ((gap_len > 0 && k >= gap_after) ? gap_len : 0));
+      int at;
+      at = (k == 0) ? f.hdr_write + 1 : arrive[k] + 3;
+      if (k > 0 && at < f.data_write[k-1] + 1) at = f.data_write[k-1] + 1;
+      f.data_write.push_back(at + ((gap_len > 0 && k >= gap_after) ? gap_len : 0));
     end
     f.last_write = f.data_write[words-1];
     f.rewrite = f.last_write + 1;
@@ -1220,8 +1225,8 @@ module tb_mtm_egress;
   endtask
 
   // tests
+  int phase1;
   int phase2;
-  int phase3;
 
   task automatic test_cut_through_phases();
     int phases[$];
@@ -1234,14 +1239,14 @@ module tb_mtm_egress;
       c0  = cycle + 3 + int'($urandom_range(3));
       len = 64 + int'($urandom_range(200));
       f   = plan_sched(c0, len, 1522, phases[i], 0, 1'b0, 0, 0);
+      if (f.data_write[1] - f.data_write[0] == 1) phase1++;
       if (f.data_write[1] - f.data_write[0] == 2) phase2++;
-      if (f.data_write[1] - f.data_write[0] == 3) phase3++;
       expect_frame(f, StartExact, ct_start(f));
       drain();
     end
-    if (phase2 == 0 || phase3 == 0) $fatal(1, "phase sweep missed a second-word case");
-    $display("cut-through phases: %0d with a 2-cycle and %0d with a 3-cycle second word", phase2,
-             phase3);
+    if (phase1 == 0 || phase2 == 0) $fatal(1, "phase sweep missed a second-word case");
+    $display("cut-through phases: %0d with a 1-cycle and %0d with a 2-cycle second word", phase1,
+             phase2);
   endtask
 
   task automatic test_best_effort();
@@ -1268,16 +1273,27 @@ module tb_mtm_egress;
     drain();
   endtask
 
+  // A writer at one word every 4 cycles is two words behind line rate at the start check, so it
+  // is refused with the gate open and the frame leaves complete.
   task automatic test_slow_writer();
-    frame_c f;
-    int c0;
     int underruns;
     underruns = count_underrun;
-    c0 = cycle + 3;
-    f = plan_sched(c0, 100, 1522, 0, 4, 1'b0, 0, 0);
-    expect_frame(f, StartNotBefore, f.rewrite + 1);
-    drain();
-    if (f.first_valid <= ct_start(f)) $fatal(1, "slow writer was not refused");
+    if (!sched_gate_open) $fatal(1, "slow writer case needs the scheduled gate open");
+    for (int i = 0; i < 4; i++) begin
+      frame_c f;
+      int c0;
+      c0 = cycle + 3 + i;
+      f  = plan_sched(c0, 100 + 24 * i, 1522, 0, 4, 1'b0, 0, 0);
+      if (f.data_write[1] != c0 + 7 || f.data_write[2] != c0 + 11) begin
+        $fatal(1, "slow writer planned at c0 + %0d and c0 + %0d", f.data_write[1] - c0,
+               f.data_write[2] - c0);
+      end
+      expect_frame(f, StartNotBefore, f.rewrite + 1);
+      drain();
+      if (f.first_valid <= f.rewrite) begin
+        $fatal(1, "slow writer was not refused: first beat in R + %0d", f.first_valid - f.reserved);
+      end
+    end
     if (count_underrun != underruns) $fatal(1, "refused frame underran");
   endtask
 
