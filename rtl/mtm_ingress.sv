@@ -76,7 +76,6 @@ module mtm_ingress
 
   // scheduled beat in the receive stage
   typedef struct packed {
-    logic  valid;
     logic  first;
     logic  last;
     logic  fcs_error;
@@ -150,6 +149,7 @@ module mtm_ingress
   sched_end_t wait_end_d;
 
   // scheduled frame receive
+  logic rx_valid_q;
   rx_beat_t rx_q;
   rx_beat_t rx_d;
   logic rx_wait_q;
@@ -366,7 +366,6 @@ module mtm_ingress
   // cycle later, in step with the response in R + 2. The egress start check counts the words
   // written since the context was created and relies on that.
   assign rx_d = '{
-          valid: in_q.valid && in_q.sched,
           first: in_q.first,
           last: in_q.last,
           fcs_error: in_q.fcs_error,
@@ -379,15 +378,20 @@ module mtm_ingress
   // It is the waiting frame if a frame waited in the cycle before and was not promoted.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_q <= '0;
-      rx_wait_q <= 1'b0;
-      rx_limit_q <= '0;
+      rx_valid_q <= 1'b0;
+      rx_wait_q  <= 1'b0;
     end else begin
-      rx_q <= rx_d;
-      rx_wait_q <= wait_valid_q && !sched_promote;
-      if (in_q.valid && in_q.sched && in_q.first) begin
-        rx_limit_q <= in_limit_q;
-      end
+      rx_valid_q <= in_q.valid && in_q.sched;
+      rx_wait_q  <= wait_valid_q && !sched_promote;
+    end
+  end
+
+  // The stage data and limit are left out of the reset to keep the reset net, which also drives
+  // s_tready_o, as light as before. rx_valid_q qualifies them.
+  always_ff @(posedge clk_i) begin
+    rx_q <= rx_d;
+    if (in_q.valid && in_q.sched && in_q.first) begin
+      rx_limit_q <= in_limit_q;
     end
   end
 
@@ -395,7 +399,7 @@ module mtm_ingress
   // A refused frame stops storing its remaining beats. When another frame waits, the refused
   // frame has already ended and the beat in the stage belongs to the waiting frame.
   assign rx_kill = sched_cancel && !rx_wait_q;
-  assign sched_beat = rx_q.valid && (rx_q.first || rx_open_q) && !rx_kill;
+  assign sched_beat = rx_valid_q && (rx_q.first || rx_open_q) && !rx_kill;
   assign sched_index = rx_q.first ? '0 : rx_count_q;
   assign sched_count = sched_index + rsv_t'(1);
   assign sched_trunc = !rx_q.last && ((sched_count == rx_limit_q) || fifo_almost_full);
@@ -705,7 +709,7 @@ module mtm_ingress
   `MTM_ASSERT(SchedWaitBehindContext, wait_valid_q |-> (sched_state_q != SchedIdle))
   `MTM_ASSERT(SchedWaitOnlyOne, sched_wait |-> (!wait_valid_q || sched_promote))
   `MTM_ASSERT(SchedStartAfterEnd, sched_start |-> !rx_done)
-  `MTM_ASSERT(SchedKillOnlyActive, rx_kill |-> !(rx_q.valid && rx_q.first))
+  `MTM_ASSERT(SchedKillOnlyActive, rx_kill |-> !(rx_valid_q && rx_q.first))
   `MTM_ASSERT(SchedDecideAfterReq, sched_rsv_req.valid |=> (sched_state_q == SchedDecide))
   `MTM_ASSERT(SchedDecideOneCycle,
               (sched_state_q == SchedDecide) |=> (sched_state_q == SchedHeader))
