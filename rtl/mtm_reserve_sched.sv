@@ -17,10 +17,6 @@ module mtm_reserve_sched
     output vpos_t          [NumPorts-1:0] rsv_ptr_o
 );
 
-  // The requests of a cycle are registered with everything that follows from them and from the
-  // release positions of that cycle, and are decided in the next cycle against the reservation
-  // positions of that cycle, which the decisions before them have already moved.
-  //
   // A request fits in the room its queue has left after the accepted requests of lower ports.
   // The ports are taken in groups, and each port carries the reservation position of its queue
   // from one group to the next. A port compares that position with a registered limit for every
@@ -104,6 +100,9 @@ module mtm_reserve_sched
     end
   end
 
+  // The requests of a cycle are registered with everything that follows from them and from the
+  // release positions of that cycle. They are decided in the next cycle against the reservation
+  // positions of that cycle, which the decisions of earlier cycles have already moved.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -113,6 +112,7 @@ module mtm_reserve_sched
       words_q <= '0;
       ahead_q <= '0;
       release_q <= '0;
+      // queue 0, as dest_q, so the pointer selects agree with it from reset on
       for (int unsigned p = 0; p < NumPorts; p++) begin
         select_q[p] <= NumPorts'(1);
       end
