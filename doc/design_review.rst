@@ -977,8 +977,9 @@ descriptor counts were recomputed and hold.
        to 16 cycles late, which the latency requirement does not allow. A
        12-cycle latency would leave no cycle for a put-back.
      - medium
-     - The latency stays at 11 cycles, as no stage was added to the
-       reservation. The put-back allowance is unchanged.
+     - None. The scheduled reservation now takes a stage and the latency
+       is 12 cycles, so a put-back has no cycle left (finding 63). The
+       put-back allowance is unchanged.
      - Listed in the known issues.
    * - 53
      - The restart can be read as keeping the smaller count before or after
@@ -1020,3 +1021,108 @@ descriptor counts were recomputed and hold.
      - low
      - None in this version.
      - Open.
+
+Findings on the registered scheduled decision
+---------------------------------------------
+
+The tenth review covered the scheduled reservation taken off the request
+cycle: the reserve registers the requests, their context-free flags and the
+release positions of the request cycle R, decides them in R + 1 against the
+reservation positions of R + 1, places the accepted frames at the end of
+R + 1 and answers in R + 2. The ingress waits one more state for the answer,
+and the egress is unchanged, so the first beat moves from R + 10 to R + 11.
+The review worked cases by hand and in small cycle models of the ingress
+write path, the start check and the counter backlog, without simulating the
+RTL.
+
+The decisions are the same as with the same-cycle fit in every case worked:
+requests to one queue in consecutive cycles, a release position that moves
+in R or R + 1, a vpos wrap, context-free flags, and a waiting frame promoted
+after its predecessor's final header. The 10-cycle no-wait rule of Write
+path, a line-rate writer that loses one or two writes, the underrun lead of a
+line-rate writer, g + 8 against R + 11, the back-to-back stream of finding 45
+and the occupancy of the cut-through FIFO's flop head hold as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 58
+     - With the answer in R + 2 and the ingress unchanged otherwise, a
+       refused 1-beat frame followed directly by the next frame flushes
+       that frame's first word, which was pushed in c0 + 2. The writer then
+       takes the following frame's first word as its last, and every later
+       frame of the port stays one word out of step.
+     - high
+     - Scheduled beats pass one more register before the cut-through FIFO,
+       so every scheduled word is pushed and written one cycle later and
+       a refusal meets the same beats as before.
+     - ``unit_ingress``: a refused 1-beat frame followed after 0 to 3 idle
+       cycles by a 16-beat frame and a third frame, every word compared.
+   * - 59
+     - The decision age counts from R + 2, but without the extra stage a
+       writer limited by arrivals writes each word from the second on in
+       the same cycle as before. The start check then passed writers about
+       1.5 words behind line rate, and a writer at one word every 4 cycles
+       started in c0 + 12 and underran instead of being refused.
+     - medium
+     - The stage of finding 58. The count at each decision age equals the
+       count of the previous version at every arrival phase.
+     - ``unit_egress``: four frames at one word every 4 cycles with the gate
+       open are refused, sent intact once complete and not marked.
+   * - 60
+     - Assertions of the reserve and the ingress, the formal build's
+       ingress stand-in, the unit testbenches of the ingress, reserve and
+       egress, the gate checker and the watermark test assumed an answer in
+       R + 1 or a first beat in R + 10.
+     - medium
+     - Each follows the new timing. The top-level checks take the start
+       rule from the reference model rather than from the package.
+     - ``make test``, ``make formal``.
+   * - 61
+     - The count cycle of frame_in and sched_full of a scheduled
+       reservation could be read as R + 1 or R + 2.
+     - low
+     - Write path states that the reservations of R are decided in R + 1,
+       so Counters gives R + 2.
+     - No counter read around a refused scheduled frame.
+   * - 62
+     - Best-effort frames did not say from which cycle a scheduled frame
+       waits, which decides whether a best-effort query answered in R + 1
+       is void.
+     - low
+     - A scheduled frame reserved in R waits from R + 2.
+     - No test sweeps the query cycle around R.
+   * - 63
+     - The latency is now 12 cycles, the requirement's limit. A put-back of
+       a best-effort frame read ahead (up to 16 cycles, finding 52) breaks
+       the requirement by itself. The latency test keeps best-effort frames
+       off the scheduled output, so it cannot show this.
+     - medium
+     - None in this version.
+     - Listed in the known issues.
+   * - 64
+     - A queue compare of the frontier registered from ``dest_q`` would be
+       stale for one cycle after a context is created for another
+       destination, and the egress could read an unwritten word.
+     - none
+     - The compares are loaded from the destination being written at
+       creation, and an assertion checks every registered compare against
+       the live one in every cycle.
+     - The frontier's assertion, in every test of the reserve.
+   * - 65
+     - A frame accepted in the cycle in which its port's waiting frame is
+       promoted had its first word stored before the promoted frame's
+       refusal, and the flush dropped it. The previous version had the same
+       loss.
+     - medium
+     - The cut-through FIFO refills its head with the one stored word of the
+       waiting frame at a flush. The assertion ``SchedKeepWaiting`` bounds it
+       to one word.
+     - ``unit_ingress``: the next frame arriving in the release cycle and in
+       the 3 cycles after it.
