@@ -495,6 +495,35 @@ package mtm_tb_pkg;
     return (256 * beats + 124) / 125;
   endfunction
 
+  // start rule of scheduled frames
+  localparam int SchedReserveLag = 1;
+  localparam int SchedStartLag = 11;
+  localparam int SchedOpenLag = 8;
+  localparam int SchedAgeOrigin = 2;
+  localparam int SchedOpenLatency = SchedReserveLag + SchedStartLag;
+  localparam int SchedNoWaitGap = 10;
+
+  function automatic longint sched_reserve_cycle(longint first_cycle);
+    return first_cycle + longint'(SchedReserveLag);
+  endfunction
+
+  // first beat of a frame reserved in cycle reserve whose gate window opened in cycle open_from
+  function automatic longint sched_first_beat(longint reserve, longint open_from);
+    longint by_reserve = reserve + longint'(SchedStartLag);
+    longint by_gate = open_from + longint'(SchedOpenLag);
+    return (by_reserve > by_gate) ? by_reserve : by_gate;
+  endfunction
+
+  function automatic int sched_decision_age(longint reserve, longint decision);
+    return int'(decision - reserve - longint'(SchedAgeOrigin));
+  endfunction
+
+  // data words written at decision age a, 1 + floor(125 (a - 3) / 256)
+  function automatic int sched_start_words(int age);
+    int scaled = 125 * (age - 3);
+    return 1 + ((scaled >= 0) ? scaled / 256 : -((255 - scaled) / 256));
+  endfunction
+
   // line-rate egress MAC with optional backpressure
   class mtm_egress_mac;
     int port;
@@ -828,6 +857,8 @@ package mtm_tb_pkg;
     itime_t itime;
     int sched_state;
     int sched_seq = -1;
+    longint beat_cycles[$];
+    bit reserve_known;
   endclass
 
   class mtm_expect;
@@ -861,6 +892,9 @@ package mtm_tb_pkg;
     int sched_state;
     int sched_seq = -1;
     int sched_words;
+    bit truncated;
+    bit reserve_known;
+    longint beat_cycles[$];
 
     function string describe();
       return $sformatf(
@@ -1918,6 +1952,19 @@ package mtm_tb_pkg;
     int sched_drops[NumPorts];
     int sched_open[NumPorts];
 
+    // Each port's last scheduled frame, for the reservation cycle of the next one. A frame is
+    // reserved in c0 + 1 when the previous one, itself reserved so and received at line rate,
+    // ended SchedNoWaitGap cycles or more before c0.
+    longint sched_prev_last[NumPorts];
+    bit sched_prev_clear[NumPorts];
+
+    // start rule figures
+    int starts_checked = 0;
+    int starts_cut_through = 0;
+    int starts_unknown = 0;
+    int start_lead_low = 1 << 30;
+    int start_age_high = -1;
+
     mtm_expect by_id[int unsigned];
     mtm_expect flows[2*NumPorts*NumPorts][$];
     mtm_expect all[$];
@@ -1964,6 +2011,14 @@ package mtm_tb_pkg;
       sched = new();
       reset_registers();
       clear_accounting();
+      sched_writers_idle();
+    endfunction
+
+    function void sched_writers_idle();
+      foreach (sched_prev_last[p]) begin
+        sched_prev_last[p]  = -longint'(SchedSettle);
+        sched_prev_clear[p] = 1;
+      end
     endfunction
 
     function void reset_registers();
@@ -2213,7 +2268,69 @@ package mtm_tb_pkg;
       sched.reset();
       reset_registers();
       clear_accounting();
+      sched_writers_idle();
       foreach (discard_pending[p]) discard_pending[p] = 1;
+    endfunction
+
+    static function bit line_rate(longint cycles[$]);
+      foreach (cycles[k]) if (cycles[k] - cycles[0] > longint'(due_offset(k))) return 0;
+      return 1;
+    endfunction
+
+    // first beat of a frame whose scheduled gate is open at its reservation and whose egress is
+    // idle, the gate window having opened in the reservation cycle at the latest
+    static function longint sched_open_start(longint first_cycle);
+      longint reserve = sched_reserve_cycle(first_cycle);
+      return sched_first_beat(reserve, reserve);
+    endfunction
+
+    // The start is decided in the cycle before the first beat and sees the writes of the cycles
+    // before the decision. Writes issue one a cycle from R + 2 on, header first, and never before
+    // their word is accepted, which bounds the data words written and the cycle the frame can be
+    // complete. A cut-through start needs the words of the start check.
+    function void sched_start_check(mtm_expect e, longint first_valid);
+      longint reserve = sched_reserve_cycle(e.first_cycle);
+      longint decision = first_valid - 1;
+      longint complete_from;
+      int words = e.beat_cycles.size();
+      int age;
+      int written;
+      int needed;
+
+      if (first_valid < sched_open_start(e.first_cycle))
+        mtm_log::error($sformatf("%0s first presented in cycle %0d, before R + %0d = %0d",
+                                 e.describe(), first_valid, SchedStartLag,
+                                 sched_open_start(e.first_cycle)));
+      if (!e.reserve_known || e.truncated || words == 0) begin
+        starts_unknown++;
+        return;
+      end
+      starts_checked++;
+      complete_from = reserve + longint'(SchedAgeOrigin + words + 1);
+      if (e.last_cycle > complete_from) complete_from = e.last_cycle;
+      if (complete_from <= decision - 1) return;
+
+      age = sched_decision_age(reserve, decision);
+      needed = sched_start_words(age);
+      written = 0;
+      foreach (e.beat_cycles[k])
+      if (e.beat_cycles[k] <= decision - 1 && reserve + longint'(SchedAgeOrigin + k + 1) <= decision - 1)
+        written++;
+      starts_cut_through++;
+      if (written - needed < start_lead_low) start_lead_low = written - needed;
+      if (age > start_age_high) start_age_high = age;
+      if (written < needed)
+        mtm_log::error($sformatf("%0s started cut-through, decided in cycle %0d at age %0d, which needs %0d data words written, and at most %0d can have been",
+                                 e.describe(), decision, age, needed, written));
+    endfunction
+
+    function string start_summary();
+      if (starts_cut_through == 0)
+        return $sformatf("start rule: %0d scheduled starts checked, none cut-through, %0d with the reservation cycle unknown",
+                         starts_checked, starts_unknown);
+      return $sformatf("start rule: %0d scheduled starts checked, %0d cut-through at ages up to %0d with at least %0d words to spare, %0d with the reservation cycle unknown",
+                       starts_checked, starts_cut_through, start_age_high, start_lead_low,
+                       starts_unknown);
     endfunction
 
     static function int unsigned frame_id(const ref word_t words[$]);
@@ -2231,6 +2348,8 @@ package mtm_tb_pkg;
       int q;
       obs.sched_state = SchedUnknown;
       obs.sched_seq = -1;
+      obs.reserve_known = sched_prev_clear[obs.src] &&
+          obs.first_cycle - sched_prev_last[obs.src] >= longint'(SchedNoWaitGap);
       cls = obs.user.cls;
       if (discard_pending[obs.src] || !obs.enabled || !cls || !obs.stream_en) return;
       if ($countones(obs.user.dest) != 1) return;
@@ -2310,7 +2429,11 @@ package mtm_tb_pkg;
         ing_count[p][CntBadStream]++;
         return;
       end
-      if (cls) sched.last_end[p] = obs.last_cycle;
+      if (cls) begin
+        sched.last_end[p] = obs.last_cycle;
+        sched_prev_last[p] = obs.last_cycle;
+        sched_prev_clear[p] = obs.reserve_known && line_rate(obs.beat_cycles);
+      end
 
       e = new();
       e.src = p;
@@ -2352,6 +2475,8 @@ package mtm_tb_pkg;
       e.sched_state = obs.sched_state;
       e.sched_seq = obs.sched_seq;
       e.sched_words = mtm_sched_model::words_of(obs.stream_len);
+      e.reserve_known = obs.reserve_known;
+      e.beat_cycles = obs.beat_cycles;
       case (e.sched_state)
         SchedPlaced: e.may_drop = 0;
         SchedDropped: begin
@@ -2363,6 +2488,7 @@ package mtm_tb_pkg;
       if (beats > limit_words) begin
         ing_count[p][CntTruncated]++;
         e.ingress_error = 1;
+        e.truncated = 1;
         if (first_bad >= 0 && first_bad < limit_words) e.loose_words = first_bad;
         for (int k = 0; k < limit_words; k++)
         for (int b = 0; b < WordBytes; b++) e.data.push_back(obs.words[k][8*b+:8]);
@@ -2505,6 +2631,8 @@ package mtm_tb_pkg;
       pending--;
       e.first_valid = frame.first_valid;
       e.latency = frame.first_valid - e.first_cycle;
+      if (e.cls) sched_start_check(e, frame.first_valid);
+      e.beat_cycles.delete();
 
       // rounds at one egress
       if (!e.cls && e.round >= 0) begin
@@ -2650,6 +2778,7 @@ package mtm_tb_pkg;
       pool.flush();
       if (!pool.strict && mc_all.size() == 0) pool.check_room();
       check_merge_order();
+      $display("%0s", start_summary());
       foreach (missing_be[p]) begin
         place_missing[p] = 0;
         pool_only[p] = 0;
@@ -3060,6 +3189,7 @@ package mtm_tb_pkg;
             if (ingress_obs[p].words.size() == 1) ingress_obs[p].second_cycle = now;
             ingress_obs[p].words.push_back(s_tdata[p]);
             ingress_obs[p].keeps.push_back(s_tkeep[p]);
+            if (ingress_obs[p].user.cls) ingress_obs[p].beat_cycles.push_back(now);
             if (s_tlast[p]) begin
               ingress_obs[p].fcs_error  = s_tuser[p].fcs_error;
               ingress_obs[p].last_cycle = now;

@@ -253,6 +253,8 @@
     int outliers;
     int spacing[4];
     int gap;
+    int off_rule;
+    longint rule;
     mtm_frame frame;
 
     frames = 1000;
@@ -293,6 +295,7 @@
     high = -1;
     count = 0;
     outliers = 0;
+    off_rule = 0;
     spacing = '{0, 0, 0, 0};
     foreach (env.model.all[i]) begin
       mtm_expect e = env.model.all[i];
@@ -300,21 +303,30 @@
       count++;
       gap = int'(e.second_cycle - e.first_cycle);
       if (gap >= 1 && gap <= 3) spacing[gap]++;
-      if (e.latency != longint'(CtLatency) && outliers++ < 5)
-        $display("latency %0d: %0s, first egress valid %0d", e.latency, e.describe(), e.first_valid);
+      rule = mtm_ref_model::sched_open_start(e.first_cycle);
+      if (!e.reserve_known)
+        mtm_log::error($sformatf("%0s may have waited behind its port's previous frame",
+                                 e.describe()));
+      if (e.first_valid != rule) begin
+        off_rule++;
+        if (outliers++ < 5)
+          $display("latency %0d: %0s, first egress valid %0d, rule %0d", e.latency, e.describe(),
+                   e.first_valid, rule);
+      end
       if (e.latency < longint'(low)) low = int'(e.latency);
       if (e.latency > longint'(high)) high = int'(e.latency);
     end
-    $display("latency over %0d scheduled frames: min %0d max %0d cycles", count, low, high);
+    $display("latency over %0d scheduled frames: min %0d max %0d cycles, %0d off the rule at c0 + %0d",
+             count, low, high, off_rule, SchedOpenLatency);
     $display("second beat after 2 cycles in %0d frames, after 3 cycles in %0d frames", spacing[2],
              spacing[3]);
     if (spacing[2] == 0 || spacing[3] == 0) mtm_log::error("arrival phases not covered");
     if (count != frames) mtm_log::error($sformatf("%0d of %0d scheduled frames measured", count, frames));
     if (low != high) mtm_log::error($sformatf("latency varies from %0d to %0d cycles", low, high));
     else $display("latency value %0d cycles", low);
-    if (high != CtLatency)
-      mtm_log::error($sformatf("latency %0d to %0d cycles, the first beat must be presented at c0 + %0d",
-                               low, high, CtLatency));
+    if (off_rule != 0)
+      mtm_log::error($sformatf("%0d frames off the start rule, latency %0d to %0d cycles where the first beat must be presented at R + %0d = c0 + %0d",
+                               off_rule, low, high, SchedStartLag, SchedOpenLatency));
   endtask
 
   task automatic test_uniform(int load);
@@ -632,9 +644,10 @@
     drain();
     previous = -1;
     e = find(group[0]);
-    if (e != null && e.delivered && e.latency != longint'(CtLatency))
+    if (e != null && e.delivered && e.first_valid != mtm_ref_model::sched_open_start(e.first_cycle))
       mtm_log::error($sformatf("%0s started %0d cycles after its first beat, expected %0d",
-                               e.describe(), e.latency, CtLatency));
+                               e.describe(), e.latency,
+                               mtm_ref_model::sched_open_start(e.first_cycle) - e.first_cycle));
     foreach (group[i]) begin
       e = find(group[i]);
       if (e == null || !e.delivered) continue;
