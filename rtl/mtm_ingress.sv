@@ -49,6 +49,7 @@ module mtm_ingress
   typedef enum logic [2:0] {
     SchedIdle,
     SchedReserve,
+    SchedDecide,
     SchedHeader,
     SchedData,
     SchedRewrite
@@ -72,6 +73,16 @@ module mtm_ingress
     logic bad_tkeep;
     logic fcs_error;
   } sched_cause_t;
+
+  // scheduled beat in the receive stage
+  typedef struct packed {
+    logic  first;
+    logic  last;
+    logic  fcs_error;
+    logic  bad_keep;
+    len_t  bytes;
+    word_t data;
+  } rx_beat_t;
 
   // first-beat record of a scheduled frame
   typedef struct packed {
@@ -119,6 +130,7 @@ module mtm_ingress
 
   // scheduled reservation
   sched_rsv_req_t sched_rsv_req;
+  logic sched_decide_q;
   logic sched_rsp_due_q;
   logic sched_cancel;
   logic sched_release;
@@ -131,15 +143,21 @@ module mtm_ingress
   sched_end_t active_end_q;
   sched_end_t active_end_d;
   logic wait_valid_q;
+  logic [1:0] wait_stored_q;
   sched_first_t wait_first_q;
   sched_end_t wait_end_q;
   sched_end_t wait_end_d;
 
   // scheduled frame receive
+  logic rx_valid_q;
+  rx_beat_t rx_q;
+  rx_beat_t rx_d;
+  logic rx_wait_q;
   logic sched_beat;
   logic rx_open_q;
   rsv_t rx_count_q;
   logic rx_bad_keep_q;
+  rsv_t in_limit_q;
   rsv_t rx_limit_q;
   logic rx_kill;
   logic rx_done;
@@ -171,6 +189,7 @@ module mtm_ingress
 
   // cut-through fifo
   logic fifo_flush;
+  logic fifo_keep;
   logic fifo_pop;
   logic fifo_almost_full;
   logic fifo_head_valid;
@@ -273,12 +292,12 @@ module mtm_ingress
     if (!rst_ni) begin
       rx_state_q <= RxDiscard;
       in_q <= '0;
-      rx_limit_q <= '0;
+      in_limit_q <= '0;
     end else begin
       rx_state_q <= rx_state_d;
       in_q <= in_d;
       if (accept_sched) begin
-        rx_limit_q <= sched_words - rsv_t'(1);
+        in_limit_q <= sched_words - rsv_t'(1);
       end
     end
   end
@@ -319,6 +338,7 @@ module mtm_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sched_decide_q <= 1'b0;
       sched_rsp_due_q <= 1'b0;
       active_first_q <= '0;
       wait_valid_q <= 1'b0;
@@ -329,7 +349,8 @@ module mtm_ingress
       end else if (sched_promote) begin
         active_first_q <= wait_first_q;
       end
-      sched_rsp_due_q <= sched_rsv_req.valid;
+      sched_decide_q  <= sched_rsv_req.valid;
+      sched_rsp_due_q <= sched_decide_q;
 
       if (sched_wait) begin
         wait_valid_q <= 1'b1;
@@ -340,19 +361,53 @@ module mtm_ingress
     end
   end
 
+  // scheduled receive stage
+  // Scheduled beats pass one more register before the fifo, so each data word is written one
+  // cycle later, in step with the response in R + 2. The egress start check counts the words
+  // written since the context was created and relies on that.
+  assign rx_d = '{
+          first: in_q.first,
+          last: in_q.last,
+          fcs_error: in_q.fcs_error,
+          bad_keep: beat_bad_keep,
+          bytes: beat_bytes,
+          data: in_q.data
+      };
+
+  // A beat in the stage was accepted two cycles before, and its frame was the newest one then.
+  // It is the waiting frame if a frame waited in the cycle before and was not promoted.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rx_valid_q <= 1'b0;
+      rx_wait_q  <= 1'b0;
+    end else begin
+      rx_valid_q <= in_q.valid && in_q.sched;
+      rx_wait_q  <= wait_valid_q && !sched_promote;
+    end
+  end
+
+  // The stage data and limit are left out of the reset to keep the reset net, which also drives
+  // s_tready_o, as light as before. rx_valid_q qualifies them.
+  always_ff @(posedge clk_i) begin
+    rx_q <= rx_d;
+    if (in_q.valid && in_q.sched && in_q.first) begin
+      rx_limit_q <= in_limit_q;
+    end
+  end
+
   // scheduled receive
   // A refused frame stops storing its remaining beats. When another frame waits, the refused
-  // frame has already ended and the beat in the input register belongs to the waiting frame.
-  assign rx_kill = sched_cancel && !wait_valid_q;
-  assign sched_beat = in_q.valid && in_q.sched && (in_q.first || rx_open_q) && !rx_kill;
-  assign sched_index = in_q.first ? '0 : rx_count_q;
+  // frame has already ended and the beat in the stage belongs to the waiting frame.
+  assign rx_kill = sched_cancel && !rx_wait_q;
+  assign sched_beat = rx_valid_q && (rx_q.first || rx_open_q) && !rx_kill;
+  assign sched_index = rx_q.first ? '0 : rx_count_q;
   assign sched_count = sched_index + rsv_t'(1);
-  assign sched_trunc = !in_q.last && ((sched_count == rx_limit_q) || fifo_almost_full);
-  assign sched_final = in_q.last || sched_trunc;
-  assign sched_len = len_t'(sched_index) * len_t'(WordBytes) + beat_bytes;
-  assign sched_bad_keep = (!in_q.first && rx_bad_keep_q) || beat_bad_keep;
+  assign sched_trunc = !rx_q.last && ((sched_count == rx_limit_q) || fifo_almost_full);
+  assign sched_final = rx_q.last || sched_trunc;
+  assign sched_len = len_t'(sched_index) * len_t'(WordBytes) + rx_q.bytes;
+  assign sched_bad_keep = (!rx_q.first && rx_bad_keep_q) || rx_q.bad_keep;
   assign sched_runt = !sched_trunc && (sched_len < len_t'(MinFrameBytes));
-  assign sched_fcs = in_q.last && in_q.fcs_error;
+  assign sched_fcs = rx_q.last && rx_q.fcs_error;
   assign rx_done = sched_beat && sched_final;
 
   assign sched_cause = '{
@@ -385,7 +440,7 @@ module mtm_ingress
   end
 
   // frame end records
-  // The received frame is the waiting one unless it is handed the context in this cycle.
+  // The frame in the stage is the waiting one unless it is handed the context in this cycle.
   always_comb begin
     active_end_d = active_end_q;
     wait_end_d   = wait_end_q;
@@ -398,7 +453,7 @@ module mtm_ingress
     if (sched_wait) begin
       wait_end_d = '0;
     end
-    if (rx_done && wait_valid_q && !sched_promote) begin
+    if (rx_done && rx_wait_q && !sched_promote) begin
       wait_end_d = rx_end;
     end else if (rx_done) begin
       active_end_d = rx_end;
@@ -416,6 +471,21 @@ module mtm_ingress
   end
 
   // cut-through fifo
+  // A frame refused while the next one waits has ended, and the words behind it belong to the
+  // waiting frame. When that frame arrived in the cycle the refused one was promoted, its first
+  // word is stored before the response comes, so the flush keeps it (at most one, checked below).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_stored_q <= '0;
+    end else if (sched_wait || sched_promote) begin
+      wait_stored_q <= '0;
+    end else if (sched_beat && rx_wait_q && (wait_stored_q != '1)) begin
+      wait_stored_q <= wait_stored_q + 2'd1;
+    end
+  end
+
+  assign fifo_keep = wait_valid_q && (wait_stored_q != '0);
+
   mtm_ingress_ctfifo #(
       .Depth    (CtFifoWords),
       .HeadDepth(CtHeadWords)
@@ -423,8 +493,9 @@ module mtm_ingress
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .flush_i      (fifo_flush),
+      .keep_i       (fifo_keep),
       .push_i       (sched_beat),
-      .push_data_i  (in_q.data),
+      .push_data_i  (rx_q.data),
       .almost_full_o(fifo_almost_full),
       .pop_i        (fifo_pop),
       .head_valid_o (fifo_head_valid),
@@ -474,7 +545,9 @@ module mtm_ingress
     unique case (sched_state_q)
       SchedIdle: ;
 
-      SchedReserve: begin
+      SchedReserve: sched_state_d = SchedDecide;
+
+      SchedDecide: begin
         sched_req_d = '{
             valid: 1'b1,
             cls: ClassScheduled,
@@ -636,11 +709,18 @@ module mtm_ingress
   `MTM_ASSERT(SchedWaitBehindContext, wait_valid_q |-> (sched_state_q != SchedIdle))
   `MTM_ASSERT(SchedWaitOnlyOne, sched_wait |-> (!wait_valid_q || sched_promote))
   `MTM_ASSERT(SchedStartAfterEnd, sched_start |-> !rx_done)
-  `MTM_ASSERT(SchedKillOnlyActive, rx_kill |-> !(in_q.valid && in_q.sched && in_q.first))
+  `MTM_ASSERT(SchedKillOnlyActive, rx_kill |-> !(rx_valid_q && rx_q.first))
+  `MTM_ASSERT(SchedDecideAfterReq, sched_rsv_req.valid |=> (sched_state_q == SchedDecide))
+  `MTM_ASSERT(SchedDecideOneCycle,
+              (sched_state_q == SchedDecide) |=> (sched_state_q == SchedHeader))
+  `MTM_ASSERT(SchedDecidePending, sched_decide_q == (sched_state_q == SchedDecide))
   `MTM_ASSERT(SchedRspOnTime, sched_rsv_rsp_i.valid == sched_rsp_due_q)
   `MTM_ASSERT(SchedHeaderAtRsp, sched_rsp_due_q |-> (sched_state_q == SchedHeader))
+  `MTM_ASSERT(SchedOpenAtRsp, sched_rsp_due_q |-> (sched_req_q.valid && !sched_req_q.rewrite))
   `MTM_ASSERT(SchedNoGrantRefused, sched_cancel |-> !wr_gnt_i)
-  `MTM_ASSERT(SchedContextFree, (sched_state_q == SchedReserve) |-> !sched_req_q.valid)
+  `MTM_ASSERT(SchedContextFree,
+              (sched_state_q inside {SchedReserve, SchedDecide}) |-> !sched_req_q.valid)
+  `MTM_ASSERT(SchedKeepWaiting, fifo_flush |-> (!wait_valid_q || (wait_stored_q <= 2'd1)))
 
   // write slot
   assign sched_hold = sched_req_q.valid && !wr_gnt_i && !sched_cancel;
@@ -660,6 +740,7 @@ module mtm_ingress
   `MTM_COVER(SchedBusyDrop, rx_evt.sched_full)
   `MTM_COVER(SchedWaiting, sched_wait)
   `MTM_COVER(SchedCancelKeepsNext, sched_cancel && wait_valid_q)
-  `MTM_COVER(SchedWaitEndsWhileWaiting, rx_done && wait_valid_q && !sched_promote)
+  `MTM_COVER(SchedCancelKeepsStored, sched_cancel && fifo_keep)
+  `MTM_COVER(SchedWaitEndsWhileWaiting, rx_done && rx_wait_q && !sched_promote)
 
 endmodule
