@@ -26,10 +26,14 @@ Unit testbenches
    * - ``unit_ingress``
      - header, data and rewrite sequences of both classes, every drop cause,
        truncation, a scheduled frame waiting behind its port's previous one,
-       64 staged minimum frames with the copy-out held
+       a refused 1-beat frame followed after 0 to 3 idle cycles by two more
+       frames, a refused waiting frame with the next frame arriving in the
+       release cycle and the 3 cycles after it, 64 staged minimum frames with
+       the copy-out held
    * - ``unit_egress``
-     - exact cut-through start for 2- and 3-cycle second words, refusal of a
-       slow writer, put-back under a closed gate, start at a window's
+     - exact cut-through start for 2- and 3-cycle second words, refusal of
+       writers at one word every 4 cycles (sent intact later, not marked),
+       put-back under a closed gate, start at a window's
        opening, underrun at the port, errored marking and skip, an open
        header read once while its writer ends, ring frames started in the
        first cycle the read rotation allows at both ring sizes, also after
@@ -64,7 +68,7 @@ Top-level tests
      - a few frames of each class to several ports, large and small builds
    * - ``latency``
      - 1,000 scheduled frames with the arrival phase swept, every other port
-       at 100% best-effort load: latency exactly 11 cycles
+       at 100% best-effort load: latency exactly 12 cycles
    * - ``uniform90``
      - 90% uniform best-effort load, 64 to 1,522 bytes, 200,000 cycles, no
        loss allowed
@@ -198,7 +202,7 @@ Top-level tests
        handover cases of the design review, too-long drop, base margin,
        cancel
    * - ``latency_gated``
-     - scheduled latency with real gate lists: 11 cycles with the gate open,
+     - scheduled latency with real gate lists: 12 cycles with the gate open,
        start at g + 8 after a closed gate
    * - ``pool_regs``
      - POOL_CFG reset value, field masks and refused partial writes
@@ -332,7 +336,7 @@ Top-level tests
      - an 800-byte scheduled frame whose ingress beats come up to 4 cycles
        before their line-rate cycles, to a MAC that takes every beat when it
        is presented except beat 100, held two cycles. The frame arrives
-       intact with its first beat 11 cycles after its first ingress beat, no
+       intact with its first beat 12 cycles after its first ingress beat, no
        errored mark and no underrun count, large and small builds.
    * - ``restart_lead_random``
      - 20 rounds of one scheduled frame of 400 to 1,522 bytes from every

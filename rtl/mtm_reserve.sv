@@ -531,7 +531,6 @@ module mtm_reserve
       .active_i       (active_q),
       .done_i         (done_q),
       .dest_i         (dest_q),
-      .created_i      (created),
       .created_dest_i (created_dest),
       .base_i         (base_q),
       .next_i         (next_q),
@@ -557,6 +556,11 @@ module mtm_reserve
   `MTM_ASSERT_KNOWN(FrontierKnown, frontier_o)
   `MTM_ASSERT(NewBestEffortContextFree, be_commit |-> !active_q[ctx_of(ClassBestEffort,
                                                                        be_commit_port)])
+
+  for (genvar c = 0; c < NumContexts; c++) begin : gen_check_context
+    `MTM_ASSERT(CreatedWhenFree, created[c] |-> !active_q[c] || done_q[c])
+    `MTM_ASSERT(DoneEndsContext, done_q[c] && !created[c] |=> !active_q[c])
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_check_port
     `MTM_ASSERT(NewScheduledContextFree,

@@ -9,7 +9,6 @@ module mtm_reserve_frontier
     input  logic         [NumContexts-1:0]              active_i,
     input  logic         [NumContexts-1:0]              done_i,
     input  port_t        [NumContexts-1:0]              dest_i,
-    input  logic         [NumContexts-1:0]              created_i,
     input  port_t        [NumContexts-1:0]              created_dest_i,
     input  vpos_t        [NumContexts-1:0]              base_i,
     input  vpos_t        [NumContexts-1:0]              next_i,
@@ -28,6 +27,7 @@ module mtm_reserve_frontier
 );
 
   // destination compares, held in registers
+  logic     [NumContexts-1:0]                  loadable;
   portmap_t [NumContexts-1:0]                  dest_map_d;
   portmap_t [NumContexts-1:0]                  dest_map_q;
   logic     [NumContexts-1:0][NumContexts-1:0] same_dest;
@@ -56,12 +56,16 @@ module mtm_reserve_frontier
   vpos_t    [   NumPorts-1:0]                  sched_base;
   logic     [   NumPorts-1:0]                  sched_done;
 
-  // The destination compares of the oldest-write search are kept in registers, set from the
-  // created contexts, so that the search starts from flops instead of comparing dest_i. A context
-  // changes its destination only when it is created.
+  // The destination compares of the oldest-write search are kept in registers so that the
+  // search starts from flops instead of comparing dest_i. A context changes its destination only
+  // when it is created, which happens only while it is free or in its done cycle. Its compares
+  // follow the destination offered for it in every such cycle, so the created flags, which come
+  // late from the reservation decisions, stay off the register inputs. A context that is not
+  // created is inactive in the next cycle, where its compares are not used.
   always_comb begin
     for (int unsigned c = 0; c < NumContexts; c++) begin
-      dest_map_d[c] = created_i[c] ? portmap_t'(1) << created_dest_i[c] : dest_map_q[c];
+      loadable[c]   = !active_i[c] || done_i[c];
+      dest_map_d[c] = loadable[c] ? portmap_t'(1) << created_dest_i[c] : dest_map_q[c];
     end
   end
 
@@ -82,13 +86,12 @@ module mtm_reserve_frontier
         logic same_d;
         logic same_q;
 
-        // the created select comes last, to keep the compares off the reservation paths
         always_comb begin
-          if (created_i[c] && created_i[o]) begin
+          if (loadable[c] && loadable[o]) begin
             same_d = created_dest_i[c] == created_dest_i[o];
-          end else if (created_i[c]) begin
+          end else if (loadable[c]) begin
             same_d = created_dest_i[c] == dest_i[o];
-          end else if (created_i[o]) begin
+          end else if (loadable[o]) begin
             same_d = dest_i[c] == created_dest_i[o];
           end else begin
             same_d = same_q;
@@ -106,14 +109,15 @@ module mtm_reserve_frontier
         assign same_dest[c][o] = same_q;
         assign same_dest[o][c] = same_q;
 
-        `MTM_ASSERT(SameDestRegistered, same_q == (dest_i[c] == dest_i[o]))
+        `MTM_ASSERT(SameDestRegistered,
+                    active_i[c] && active_i[o] |-> same_q == (dest_i[c] == dest_i[o]))
       end else begin : g_other_class
         assign same_dest[c][o] = 1'b0;
         assign same_dest[o][c] = 1'b0;
       end
     end
 
-    `MTM_ASSERT(DestMapRegistered, dest_map_q[c] == portmap_t'(1) << dest_i[c])
+    `MTM_ASSERT(DestMapRegistered, active_i[c] |-> dest_map_q[c] == portmap_t'(1) << dest_i[c])
   end
 
   // entry table, the contexts and then the pending reference of each best-effort queue

@@ -148,11 +148,24 @@ module mtm_sram_2p #(
   end
 
   // request checks
-  // The wrapper has no reset, so the checks stay armed and qualify on the enables instead.
-  `MTM_ASSERT(WriteKnown, wr_en_i |-> !$isunknown(wr_addr_i), clk_i, 1'b1)
-  `MTM_ASSERT(ReadKnown, rd_en_i |-> !$isunknown(rd_addr_i), clk_i, 1'b1)
-  `MTM_ASSERT(WriteInRange, wr_en_i |-> (int'(wr_addr_i) < Depth), clk_i, 1'b1)
-  `MTM_ASSERT(ReadInRange, rd_en_i |-> (int'(rd_addr_i) < Depth), clk_i, 1'b1)
-  `MTM_ASSERT(NoReadOfWrittenRow, !(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)), clk_i, 1'b1)
+  // The wrapper has no reset, so the checks qualify on the enables instead. They start at the
+  // second clock edge, because a simulation from random state can reach the first edge before
+  // the users' asynchronous reset has had an edge to act on.
+`ifndef SYNTHESIS
+  logic checks_armed;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge clk_i) begin
+    checks_armed <= 1'b1;
+  end
+`endif
+
+  `MTM_ASSERT(WriteKnown, wr_en_i |-> !$isunknown(wr_addr_i), clk_i, checks_armed)
+  `MTM_ASSERT(ReadKnown, rd_en_i |-> !$isunknown(rd_addr_i), clk_i, checks_armed)
+  `MTM_ASSERT(WriteInRange, wr_en_i |-> (int'(wr_addr_i) < Depth), clk_i, checks_armed)
+  `MTM_ASSERT(ReadInRange, rd_en_i |-> (int'(rd_addr_i) < Depth), clk_i, checks_armed)
+  `MTM_ASSERT(NoReadOfWrittenRow, !(wr_en_i && rd_en_i && (wr_addr_i == rd_addr_i)), clk_i,
+              checks_armed)
 
 endmodule
