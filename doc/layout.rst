@@ -278,8 +278,8 @@ lay out flop arrays that the product never has.
      - large, port 0
      - 3 ``RM_IHPSG13_2P_64x32_c2``
    * - ``mtm_ingress``
-     - 3,758 (one of 16)
-     - 3,662 (one of 8)
+     - 4,235 (one of 16)
+     - 3,662 (one of 8, earlier version)
      - large
      - 1 each of ``1P_64x64``, ``2P_1024x32``, ``2P_512x32``
    * - ``mtm_egress``
@@ -342,13 +342,13 @@ fail for a unit that does not close.
      - +0.367 / +0.139
    * - ``mtm_ingress``
      - large
-     - 6,824
+     - 7,428
      - 3
-     - 564,391 (die 1,203 x 1,203 um), 42.0%
-     - 7,705 of 7,705
+     - 574,261 (die 1,391 x 1,391 um), 31.6%
+     - 8,239 of 8,239
      - 0
-     - +1.248 / +2.347
-     - +0.180 / +0.118
+     - +1.722 / +2.536
+     - +0.198 / +0.113
 
 .. list-table:: Release of ``rst_ni`` in the routed units, slack in ns
    (``make pnr``)
@@ -371,21 +371,24 @@ fail for a unit that does not close.
      - no such path
    * - ``mtm_ingress``
      - slow
-     - +4.375
-     - +1.107
-     - +1.248 / +1.654
+     - +5.303
+     - +0.959
+     - +1.722 / +1.264
    * - ``mtm_ingress``
      - fast
-     - +7.484
-     - +0.439
-     - +2.347 / +0.615
+     - +7.811
+     - +0.413
+     - +2.536 / +0.466
 
-Both units were laid out from commit e0ebe55, whose RTL of these two units
-is that of this version, with ``rst_ni`` timed as above and the default
-settings (40 um halo). The worst setup path of ``mtm_ingress`` at both
-corners is ``rst_ni`` to ``s_tready_o`` through the reset's buffer tree. The
-runs took 61 minutes (``mtm_ingress``) and 74 minutes
-(``mtm_gate_timebase``) side by side on 8 shared cores.
+``mtm_gate_timebase`` was laid out from commit e0ebe55, whose RTL of that
+unit is that of this version, with the default settings, in 74 minutes on 8
+shared cores. ``mtm_ingress`` was laid out from the RTL of this version with
+the ``try2`` settings (``FLOW_VARIANT=try2``). Its first attempt with the
+default settings stopped in global routing with GRT-0116 and 691
+overflows, 619 of them on Metal4 and Metal5, at 41% utilization after
+placement. The second attempt took about 25 minutes with 3 cores. The worst
+setup path of ``mtm_ingress`` at both corners is ``rst_ni`` to ``s_tready_o``
+through the reset's buffer tree.
 
 The first attempt of ``mtm_ingress`` in an earlier version (20 um halo)
 stopped in global routing with GRT-0116 and 4,316 overflows, nearly all on

@@ -38,7 +38,7 @@ against a stepped time base.
   one package, `rtl/mtm_pkg.sv`, and a 2-port formal build of the buffer core.
 - Per output a scheduled queue and a best-effort queue, each on two fixed
   banks striped word by word, with virtual positions for every comparison.
-- Scheduled streams start cut-through 11 cycles after their first ingress
+- Scheduled streams start cut-through 12 cycles after their first ingress
   beat, refused when the writer falls behind line rate, with a 512-word
   cut-through FIFO per port.
 - Best-effort frames stored whole in a 1024-word staging RAM per port and
@@ -122,9 +122,9 @@ version it comes from.
 
 | figure | target | measured | make target (test) |
 | --- | --- | --- | --- |
-| scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 11 cycles for all 1,000 frames | `make test` (latency) |
+| scheduled latency, first ingress beat to first egress tvalid, gate open, all other ports at 100% best-effort load | at most 12 cycles | 12 cycles for all 1,000 frames | `make test` (latency) |
 | latency variation over those 1,000 frames | 0 cycles | 0 cycles, as above | `make test` (latency) |
-| scheduled latency with real gate lists, frames arriving with the gate open | 11 cycles, no variation | 11 cycles for all 189 frames (commit a15b859) | `make test` (latency_gated) |
+| scheduled latency with real gate lists, frames arriving with the gate open | at most 12 cycles, no variation | 12 cycles for all 185 frames (171 on the small build) | `make test` (latency_gated, latency_gated.small) |
 | gate events against the time input 64 cycles earlier, 1,000 schedule cycles per port with steps and handovers | no error | no error in 1,682 open-gate and 7,997 held starts, 4,369 starts behind a busy egress, 239 steps (125 forward, 114 back) (earlier version, with F in the guard band) | `make test` (gate_schedule) |
 | best-effort frames on the wire in a closed window, from the MAC model's line occupancy | none | none in 13,904 frames of gate_rate without F in the guard band (4,623 at the fast limit, 4,882 at the slow limit, 3,889 wandering with steps, 510 drain; commit a15b859); none in 18,977 frames of gate_schedule with F (earlier version) | `make test` (gate_rate, gate_schedule) |
 | best effort after a long run of back-to-back frames at the slowest covered advance, then a list that closes best effort | resumes within one frame time of each opening | 200 frames of 1,522 bytes at 14.0 ns a cycle, then 30 best-effort frames judged on the wire, none in a closed window, each back at most 12 ns after its opening, on both builds (commit 9e980b9) | `make test` (gate_slow, gate_slow.small) |
@@ -135,7 +135,7 @@ version it comes from.
 | the same with bias 4 | at most 0.5 on every seed | 0.322, 0.283, 0.296, 0.320 and 0.332 of frames on seeds 1 to 5 (0.334, 0.287, 0.295, 0.329, 0.335 of bytes), 0.264 (0.264) on the test's own seed 99, on the one-bank allocation before the registered frontier | `make hotspot BIAS=4 SEEDS=5`, `make test` (hotspot4) |
 | a frame whose data is in the buffer, MAC holding one beat for 30 to 61 cycles (30 to 45 on the small build), ring frames at R = N and R = N/2, stored unicast and cut-through scheduled frames | no errored mark, no underrun count | 0 failed of 128 trials per kind on the large build and of 64 on the small build, every other trial with a further one-cycle hold about 16 beats later; the two directed cases (beat 21 held 42 cycles at R = N, beat 20 held 37 cycles at R = N/2) pass on both builds | `make test` (stall_cases, stall_ring, stall_unicast, stall_sched and their .small rows) |
 | a cut-through writer 5% behind line rate from beat 20, or pausing 80 cycles, to a MAC faster than line rate and to a line-rate MAC | last beat errored, one underrun count | 3 of 3 frames errored with one underrun each, on both builds; in the egress unit test 12 of 12 frames of writers at 3 and 2.2 cycles a word behind MACs that take in even cycles only, drop tready one cycle in three or pace at line rate | `make test` (underrun_rule, underrun_rule.small, unit_egress) |
-| a scheduled writer ahead of line rate, MAC faster than line rate that holds one beat for two cycles | no errored mark, no underrun count | the 800-byte frame of `restart_lead` (beat 100 held two cycles) intact with its first beat 11 cycles after its first ingress beat and no mark, on both builds; `restart_lead_random`: 320 frames of 400 to 1,522 bytes from writers up to 4 cycles ahead of line rate and 320 frames behind MACs that drop tready at random, none marked, each as the model (small build 160 and 160) | `make test` (restart_lead, restart_lead_random and their .small rows) |
+| a scheduled writer ahead of line rate, MAC faster than line rate that holds one beat for two cycles | no errored mark, no underrun count | the 800-byte frame of `restart_lead` (beat 100 held two cycles) intact with its first beat 12 cycles after its first ingress beat and no mark, on both builds; `restart_lead_random`: 320 frames of 400 to 1,522 bytes from writers up to 4 cycles ahead of line rate and 320 frames behind MACs that drop tready at random, none marked, each as the model (small build 160 and 160) | `make test` (restart_lead, restart_lead_random and their .small rows) |
 | scheduled requests of one cycle to a nearly full queue | each placed when it fits the room left by the accepted earlier requests | four requests of one cycle with 260 words free: the first two and the fourth placed, the third dropped, as the model. Random rounds: 514 requests, 207 placed (45 after a drop in their cycle, 14 filling the room exactly) and 307 dropped, all as the model (small build 495, 225, 46, 18, 270) | `make test` (sched_fit, sched_fit_random and their .small rows) |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) (earlier version) | `make test` (ring_broadcast, ring_broadcast_half) |
 | one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit (commit 7081378) | `make mutants` |
@@ -176,12 +176,15 @@ version it comes from.
   where the egress had read the frame's header and first word while the frame
   before it was on the wire. After the put-back of a best-effort frame read
   ahead the first beat can come up to 16 cycles later, and the gate checker
-  allows that window. Two designs of an exact rule (start at E + 8 after the
-  last beat) were withdrawn: the first with the guard-band change of the
-  previous version, the second after design review finding 45 showed that it
-  breaks the 11-cycle latency with a MAC that takes each beat when its first
-  byte goes on the line. The latency test with such a MAC has not been
-  written.
+  allows that window. The scheduled latency is now 12 cycles, the
+  requirement's limit, so such a put-back breaks the latency requirement
+  (design review findings 52 and 63). The latency test keeps best-effort
+  frames off the scheduled output and cannot show the case. Two designs of
+  an exact rule (start at E + 8 after the last beat) were withdrawn: the
+  first with the guard-band change of an earlier version, the second after
+  design review finding 45 showed that it breaks the latency with a MAC that
+  takes each beat when its first byte goes on the line. The latency test with
+  such a MAC has not been written.
 - The large build meets 64 MHz before placement with +0.677 ns of worst
   slack (`make synth`, commit a08c2f2), below the 3.125 ns margin that the
   summary asks for. The worst paths are the same-cycle check of scheduled
