@@ -367,8 +367,8 @@
   endfunction
 
   // Reads alone (restart 0) or write-read pairs (restart 1) around the reservation of one
-  // scheduled frame. The frame is reserved in cycle c0 + 1, so its words are in the occupancy
-  // of cycle c0 + 2 and later.
+  // scheduled frame. The frame is reserved in cycle c0 + 1 and placed at the end of c0 + 2, so
+  // its words are in the occupancy of cycle c0 + 3 and later.
   task automatic latency_trial(int trial, bit restart, int phase, ref bit covered[4]);
     int dest = trial % 4;
     int src = 4 + trial % 4;
@@ -402,7 +402,7 @@
       return;
     end
     c0 = seen_first[src][0];
-    rise = c0 + 2;
+    rise = c0 + 3;
     foreach (seen_setup[k]) begin
       if (seen_write[k] || seen_addr[k] != addr) continue;
       if (!restart) begin

@@ -392,8 +392,8 @@
   localparam int LeadMac = 1;
 
   // A scheduled frame is reserved in the cycle after its first ingress beat and presents its first
-  // beat ten cycles after the reservation.
-  localparam int LeadStart = 1 + 10;
+  // beat eleven cycles after the reservation.
+  localparam int LeadStart = 1 + 11;
 
   int lead_trials[2];
   int lead_failed[2];

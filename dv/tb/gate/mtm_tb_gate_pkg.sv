@@ -11,8 +11,9 @@ package mtm_tb_gate_pkg;
   localparam longint WindowCap = 65535;
   localparam longint FitMargin = 18;
   localparam longint BaseMargin = 25_000;
-  localparam int SchedFromReserve = 10;
+  localparam int SchedFromReserve = 11;
   localparam int SchedFromOpen = 8;
+  localparam int SchedLatency = 1 + SchedFromReserve;
   localparam int SchedSlack = 16;
   localparam int QueuedGap = 32;
 
@@ -771,7 +772,7 @@ package mtm_tb_gate_pkg;
     endfunction
 
     // first cycle from a lower bound whose eight previous cycles all have the scheduled gate
-    // open, which is max(R + 10, g + 8) with g the opening of the window in force
+    // open, which is max(R + 11, g + 8) with g the opening of the window in force
     function longint sched_start_from(mtm_gate_port g, longint from, longint limit);
       longint open_run;
       open_run = 0;
@@ -874,7 +875,7 @@ package mtm_tb_gate_pkg;
         if (late_count.exists(start - predicted)) late_count[start-predicted]++;
         else late_count[start-predicted] = 1;
         mtm_log::error($sformatf(
-                       "port %0d scheduled frame %0d first ingress beat %0d, reserved %0d, gate %0s at R + 9: presented in cycle %0d, expected %0d (gate opens in cycle %0d at gate time %0d, previous cycle %0d, last step at the gate %0d, last handover %0d, previous frame ended %0d)",
+                       "port %0d scheduled frame %0d first ingress beat %0d, reserved %0d, gate %0s at R + %0d: presented in cycle %0d, expected %0d (gate opens in cycle %0d at gate time %0d, previous cycle %0d, last step at the gate %0d, last handover %0d, previous frame ended %0d)",
                        g.port,
                        id,
                        rec.first_cycle,
@@ -882,6 +883,7 @@ package mtm_tb_gate_pkg;
                        g.sched_open_at(
                            now, reserve + SchedFromReserve - 1
                        ) ? "open" : "closed",
+                       SchedFromReserve - 1,
                        start,
                        predicted,
                        predicted - SchedFromOpen,

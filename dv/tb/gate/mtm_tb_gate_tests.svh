@@ -597,7 +597,7 @@
     gate_time.step_by(-4000);
     wait_cycles(2);
     step_cycle = gate.gate_steps[$];
-    reach = step_cycle - CtLatency - 4;
+    reach = step_cycle - SchedLatency - 4;
     for (int i = 0; i < 8; i++) begin
       while (env.now < reach + i) @(posedge clk);
       near[i] = send(8 + i, port_bit(4 + i % 4), 1'b1, 1, 64);
@@ -613,9 +613,9 @@
         mtm_log::error($sformatf("frame %0d near the step was not sent", near[i].id));
         continue;
       end
-      if (e.first_cycle + CtLatency - 1 < step_cycle) early++;
+      if (e.first_cycle + SchedLatency - 1 < step_cycle) early++;
       else late++;
-      if (e.first_cycle + CtLatency - 1 >= step_cycle &&
+      if (e.first_cycle + SchedLatency - 1 >= step_cycle &&
           start <= first_open(4 + i % 4, step_cycle))
         mtm_log::error($sformatf(
                        "frame %0d first beat %0d started in cycle %0d though the step closed the gate in cycle %0d",
@@ -696,7 +696,7 @@
       if (last >= close_cycle - 1 && last <= close_cycle + 1) near_close++;
       $display("scheduled frame %0d: first beat at phase %0d, last beat %0d cycles from the close",
                sched[k].id, (gate.gate_ns(start) - base) % 20000, last - close_cycle);
-      if (start != e.first_cycle + CtLatency)
+      if (start != e.first_cycle + SchedLatency)
         mtm_log::error($sformatf("scheduled frame %0d latency %0d", sched[k].id,
                                  start - e.first_cycle));
     end
@@ -1013,9 +1013,9 @@
     if (g.sched_exact_open < frames / 10 || g.sched_exact_closed < frames / 20)
       mtm_log::error($sformatf("only %0d open and %0d closed arrivals checked exactly",
                                g.sched_exact_open, g.sched_exact_closed));
-    if (g.latency_low != CtLatency || g.latency_high != CtLatency)
+    if (g.latency_low != SchedLatency || g.latency_high != SchedLatency)
       mtm_log::error($sformatf("latency with the gate open from %0d to %0d, expected %0d",
-                               g.latency_low, g.latency_high, CtLatency));
+                               g.latency_low, g.latency_high, SchedLatency));
   endtask
 
   // bases against the figure M, every outcome checked against B >= M + 25000 ns
