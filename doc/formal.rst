@@ -154,7 +154,8 @@ of a task.
    * - Group
      - Properties
    * - ``words``
-     - A grant goes only to a reserved frame. A write never lands on a word
+     - A scheduled request is answered two cycles after it is made. A grant
+       goes only to a reserved frame. A write never lands on a word
        that has not been read by every reader it waits for, and a rewrite
        lands on its own header. A reference is written only when its queue
        expects one, and on a read word. Every read finds the expected word of
@@ -262,13 +263,13 @@ about 2.4 times the CPU times and are not given. The CPU times of ``reach_far`` 
    * - ``words_bmc_ring1``
      - ``words``
      - smtbmc bitwuzla
-     - 11
+     - 12
      - passes
      - 253
    * - ``words_bmc``
      - ``words``
      - smtbmc bitwuzla
-     - 11
+     - 12
      - passes
      - 233
    * - ``grant_bmc_ring1``
@@ -292,7 +293,7 @@ about 2.4 times the CPU times and are not given. The CPU times of ``reach_far`` 
    * - ``value_bmc_ring1``
      - ``value``
      - smtbmc bitwuzla
-     - 12
+     - 13
      - passes
      - 149
    * - ``ring_bmc_ring1``
@@ -304,13 +305,13 @@ about 2.4 times the CPU times and are not given. The CPU times of ``reach_far`` 
    * - ``value_bmc``
      - ``value``
      - smtbmc bitwuzla
-     - 12
+     - 13
      - passes
      - 129
    * - ``order_bmc_ring1``
      - ``order``
      - smtbmc bitwuzla
-     - 12
+     - 13
      - passes
      - 71
    * - ``banks_pdr_ring1``
@@ -334,7 +335,7 @@ about 2.4 times the CPU times and are not given. The CPU times of ``reach_far`` 
    * - ``order_bmc``
      - ``order``
      - smtbmc bitwuzla
-     - 12
+     - 13
      - passes
      - 51
    * - ``lend_ring1``
@@ -434,9 +435,12 @@ references in the harness read:
      - While the ingress model writes a scheduled frame (header, data or
        rewrite), the reserve's scheduled context of the port is active and
        holds the model's destination.
+   * - ``OwnDecideFree``
+     - While the reserve decides the model's scheduled request, the reserve's
+       scheduled context of the port is inactive.
    * - ``OwnSpecDest``
-     - While the model waits for a scheduled answer, an active context that is
-       not done holds the requested destination.
+     - In the cycle of a scheduled answer, an active context that is not done
+       holds the requested destination.
    * - ``OwnSchedIdle``
      - While the model's scheduled context is idle, the reserve's is inactive
        or done.

@@ -11,4 +11,21 @@ package mtm_check_pkg;
     return seg_t'((int'(bank) - NumFixedBanks) >> PoolSegShift);
   endfunction
 
+  // ingress model states of the proofs, which the harness lemmas read
+  typedef enum logic [2:0] {
+    SchedIdle,
+    SchedDecide,
+    SchedWait,
+    SchedHeader,
+    SchedData,
+    SchedRewrite
+  } model_sched_e;
+
+  typedef enum logic [1:0] {
+    BeIdle,
+    BeRequest,
+    BeWait,
+    BeWrite
+  } model_be_e;
+
 endpackage

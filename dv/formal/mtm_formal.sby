@@ -33,9 +33,9 @@ segs_deep_ring1 deep
 
 [options]
 bmc: mode bmc
-words: depth 11
-value: depth 12
-order: depth 12
+words: depth 12
+value: depth 13
+order: depth 13
 segs_bmc: depth 16
 segs_bmc_ring1: depth 15
 grant: depth 24

@@ -1206,6 +1206,9 @@ module mtm_formal_core
         if (wr_gnt[p]) begin
           GrantOnlyReserved : assert (wr_real[p]);
         end
+        // a scheduled request is answered two cycles after it was made, refused or not
+        SchedAnswerInTime :
+        assert (sched_rsv_rsp[p].valid == (g_port[p].u_ingress.sched_state_q == SchedWait));
         if (wr_gnt[p] && !wr_req[p].rewrite) begin
           WriteOnFreeWord : assert (!write_cell.unread);
         end
@@ -1263,34 +1266,37 @@ module mtm_formal_core
       // The lemmas tie the destination that the reserve keeps for each context, and the bank of
       // the next best-effort word, to the ingress model, so that WriteOwnBank is inductive.
       if (checking && Check[7]) begin
-        if (g_port[p].u_ingress.sched_state_q inside {2, 3, 4}) begin
+        if (g_port[p].u_ingress.sched_state_q inside {SchedHeader, SchedData, SchedRewrite}) begin
           OwnSchedDest :
           assert (u_reserve.active_q[ctx_of(ClassScheduled, port_t'(p))] &&
                   u_reserve.dest_q[ctx_of(ClassScheduled, port_t'(p))] ==
                   g_port[p].u_ingress.sched_dest_q);
         end
-        if (g_port[p].u_ingress.sched_state_q == 1 &&
+        if (g_port[p].u_ingress.sched_state_q == SchedWait &&
             u_reserve.active_q[ctx_of(ClassScheduled, port_t'(p))] &&
             !u_reserve.done_q[ctx_of(ClassScheduled, port_t'(p))]) begin
           OwnSpecDest :
           assert (u_reserve.dest_q[ctx_of(ClassScheduled, port_t'(p))] ==
                   g_port[p].u_ingress.sched_dest_q);
         end
-        if (g_port[p].u_ingress.sched_state_q == 0) begin
+        if (g_port[p].u_ingress.sched_state_q == SchedIdle) begin
           OwnSchedIdle :
           assert (!u_reserve.active_q[ctx_of(ClassScheduled, port_t'(p))] ||
                   u_reserve.done_q[ctx_of(ClassScheduled, port_t'(p))]);
         end
-        if (g_port[p].u_ingress.be_state_q inside {0, 1}) begin
+        if (g_port[p].u_ingress.sched_state_q == SchedDecide) begin
+          OwnDecideFree : assert (!u_reserve.active_q[ctx_of(ClassScheduled, port_t'(p))]);
+        end
+        if (g_port[p].u_ingress.be_state_q inside {BeIdle, BeRequest}) begin
           OwnBestEffortIdle : assert (!u_reserve.active_q[ctx_of(ClassBestEffort, port_t'(p))]);
         end
-        if (g_port[p].u_ingress.be_state_q == 3 && !u_reserve.ring_q[p]) begin
+        if (g_port[p].u_ingress.be_state_q == BeWrite && !u_reserve.ring_q[p]) begin
           OwnBestEffortDest :
           assert (u_reserve.active_q[ctx_of(ClassBestEffort, port_t'(p))] &&
                   u_reserve.dest_q[ctx_of(ClassBestEffort, port_t'(p))] ==
                   g_port[p].u_ingress.be_dest_q);
         end
-        if (g_port[p].u_ingress.be_state_q == 2 && !u_reserve.ring_q[p] &&
+        if (g_port[p].u_ingress.be_state_q == BeWait && !u_reserve.ring_q[p] &&
             u_reserve.active_q[ctx_of(ClassBestEffort, port_t'(p))]) begin
           OwnBestEffortWaitDest :
           assert (u_reserve.dest_q[ctx_of(ClassBestEffort, port_t'(p))] ==
@@ -1305,14 +1311,15 @@ module mtm_formal_core
         if (g_port[p].u_ingress.held_q && g_port[p].u_ingress.held_req_q.cls == ClassScheduled) begin
           OwnHeldSched :
           assert (g_port[p].u_ingress.held_req_q.valid &&
-                  g_port[p].u_ingress.sched_state_q inside {2, 3, 4} &&
+                  g_port[p].u_ingress.sched_state_q inside {SchedHeader, SchedData, SchedRewrite} &&
                   g_port[p].u_ingress.held_req_q.rewrite ==
-                  (g_port[p].u_ingress.sched_state_q == 4) &&
+                  (g_port[p].u_ingress.sched_state_q == SchedRewrite) &&
                   g_port[p].u_ingress.held_dest_q == g_port[p].u_ingress.sched_dest_q);
         end
         if (g_port[p].u_ingress.held_q && g_port[p].u_ingress.held_req_q.cls == ClassBestEffort) begin
           OwnHeldBestEffort :
-          assert (g_port[p].u_ingress.held_req_q.valid && g_port[p].u_ingress.be_state_q == 3 &&
+          assert (g_port[p].u_ingress.held_req_q.valid &&
+                  g_port[p].u_ingress.be_state_q == BeWrite &&
                   !g_port[p].u_ingress.held_req_q.rewrite &&
                   g_port[p].u_ingress.held_dest_q == g_port[p].u_ingress.be_dest_q);
         end

@@ -1,5 +1,6 @@
 module mtm_formal_ingress
   import mtm_pkg::*;
+  import mtm_check_pkg::*;
 #(
     parameter int unsigned SeqW = 3
 ) (
@@ -40,21 +41,6 @@ module mtm_formal_ingress
     output rsv_t                                close_used_o
 );
 
-  typedef enum logic [2:0] {
-    SchedIdle,
-    SchedWait,
-    SchedHeader,
-    SchedData,
-    SchedRewrite
-  } sched_state_e;
-
-  typedef enum logic [1:0] {
-    BeIdle,
-    BeRequest,
-    BeWait,
-    BeWrite
-  } be_state_e;
-
   localparam rsv_t MinWords = rsv_t'(2);
   localparam rsv_t MaxWords = rsv_t'(MaxFrameWords);
 
@@ -69,14 +55,14 @@ module mtm_formal_ingress
   endfunction
 
   // scheduled context
-  sched_state_e sched_state_d, sched_state_q;
+  model_sched_e sched_state_d, sched_state_q;
   port_t sched_dest_d, sched_dest_q;
   rsv_t sched_rsv_d, sched_rsv_q;
   rsv_t sched_count_d, sched_count_q;
   logic [SeqW-1:0] sched_seq_d, sched_seq_q;
 
   // best-effort context
-  be_state_e be_state_d, be_state_q;
+  model_be_e be_state_d, be_state_q;
   portmap_t be_map_d, be_map_q;
   port_t be_dest_d, be_dest_q;
   rsv_t be_rsv_d, be_rsv_q;
@@ -201,12 +187,14 @@ module mtm_formal_ingress
     unique case (sched_state_q)
       SchedIdle: begin
         if (sched_rsv_req_o.valid) begin
-          sched_state_d = SchedWait;
+          sched_state_d = SchedDecide;
           sched_dest_d  = sched_rsv_req_o.dest;
           sched_rsv_d   = sched_rsv_req_o.words;
           sched_count_d = '0;
         end
       end
+      // the reserve decides in the cycle after the request and answers in the one after that
+      SchedDecide: sched_state_d = SchedWait;
       SchedWait: begin
         if (sched_ok) begin
           sched_state_d = SchedHeader;
