@@ -222,10 +222,13 @@ Every task writes its result and the CPU seconds of sby and its solvers (user
 and system, from the shell's ``time``) to ``build/formal/<task>.result``, and
 the target prints them all with their sum at the end.
 
-The table gives the tasks of ``make formal`` on this version, run two at a
-time as ``make formal-<task>``, longest first. The machine was shared with
-other jobs and loaded about two and a half times over, so the wall times were
-about 2.4 times the CPU times and are not given. The CPU times of ``reach_far`` and ``reach_far_ring1`` were taken by the timed sby command of the target's recipe, run outside make on files identical to those of this version, and not by the make target itself.
+The table gives the tasks of one run of ``make -j2 formal`` on this version,
+longest first. The machine was shared with other jobs, with a load of 5 to 9
+on its 8 cores, so the wall times were up to 1.7 times the CPU times and are
+not given. A scheduled frame is written from the second cycle after its
+request, a cycle later than before the reserve registered the scheduled
+requests, so the words, value and order tasks run one step deeper than they
+did then, to reach the same frames (see Depth).
 
 .. list-table::
    :header-rows: 1
@@ -236,138 +239,138 @@ about 2.4 times the CPU times and are not given. The CPU times of ``reach_far`` 
      - Depth
      - Result
      - CPU seconds
-   * - ``reach_far_ring1``
-     - covers from step 22
-     - smtbmc bitwuzla (cover, skip 22)
-     - 24
-     - every cover reached
-     - 529
-   * - ``segs_bmc``
-     - ``segs``
-     - smtbmc bitwuzla
-     - 16
-     - passes
-     - 448
-   * - ``segs_bmc_ring1``
-     - ``segs``
-     - smtbmc bitwuzla
-     - 15
-     - passes
-     - 379
-   * - ``reach_far``
-     - covers from step 22
-     - smtbmc bitwuzla (cover, skip 22)
-     - 26
-     - every cover reached
-     - 332
    * - ``words_bmc_ring1``
      - ``words``
      - smtbmc bitwuzla
      - 12
      - passes
-     - 253
+     - 157
+   * - ``reach_far_ring1``
+     - covers from step 22
+     - smtbmc bitwuzla (cover, skip 22)
+     - 24
+     - every cover reached
+     - 139
+   * - ``reach_far``
+     - covers from step 22
+     - smtbmc bitwuzla (cover, skip 22)
+     - 26
+     - every cover reached
+     - 98
+   * - ``segs_bmc``
+     - ``segs``
+     - smtbmc bitwuzla
+     - 16
+     - passes
+     - 91
    * - ``words_bmc``
      - ``words``
      - smtbmc bitwuzla
      - 12
      - passes
-     - 233
-   * - ``grant_bmc_ring1``
-     - ``grant``
+     - 89
+   * - ``segs_bmc_ring1``
+     - ``segs``
      - smtbmc bitwuzla
-     - 24
+     - 15
      - passes
-     - 192
-   * - ``grant_bmc``
-     - ``grant``
-     - smtbmc bitwuzla
-     - 24
-     - passes
-     - 154
-   * - ``reach_near_ring1``
-     - covers
-     - smtbmc bitwuzla (cover)
-     - 24
-     - every cover reached
-     - 150
+     - 83
    * - ``value_bmc_ring1``
      - ``value``
      - smtbmc bitwuzla
      - 13
      - passes
-     - 149
-   * - ``ring_bmc_ring1``
-     - ``ring``
+     - 73
+   * - ``reach_near_ring1``
+     - covers
+     - smtbmc bitwuzla (cover)
+     - 24
+     - every cover reached
+     - 62
+   * - ``grant_bmc_ring1``
+     - ``grant``
      - smtbmc bitwuzla
-     - 16
+     - 24
      - passes
-     - 137
+     - 59
    * - ``value_bmc``
      - ``value``
      - smtbmc bitwuzla
      - 13
      - passes
-     - 129
-   * - ``order_bmc_ring1``
-     - ``order``
+     - 49
+   * - ``ring_bmc_ring1``
+     - ``ring``
      - smtbmc bitwuzla
-     - 13
+     - 16
      - passes
-     - 71
-   * - ``banks_pdr_ring1``
-     - ``banks``
-     - abc pdr
-     - unbounded
+     - 45
+   * - ``grant_bmc``
+     - ``grant``
+     - smtbmc bitwuzla
+     - 24
      - passes
-     - 65
-   * - ``own_ind_ring1``
-     - ``own``
-     - smtbmc bitwuzla (k-induction)
-     - unbounded (k = 8)
-     - passes
-     - 64
+     - 42
    * - ``reach_near``
      - covers
      - smtbmc bitwuzla (cover)
      - 26
      - every cover reached
-     - 63
+     - 30
+   * - ``order_bmc_ring1``
+     - ``order``
+     - smtbmc bitwuzla
+     - 13
+     - passes
+     - 26
+   * - ``banks_pdr_ring1``
+     - ``banks``
+     - abc pdr
+     - unbounded
+     - passes
+     - 23
    * - ``order_bmc``
      - ``order``
      - smtbmc bitwuzla
      - 13
      - passes
-     - 51
+     - 22
+   * - ``own_ind_ring1``
+     - ``own``
+     - smtbmc bitwuzla (k-induction)
+     - unbounded (k = 8)
+     - passes
+     - 20
    * - ``lend_ring1``
      - lending covers
      - smtbmc bitwuzla (cover)
      - 24
      - every cover reached
-     - 47
-   * - ``own_ind``
-     - ``own``
-     - smtbmc bitwuzla (k-induction)
-     - unbounded (k = 8)
-     - passes
-     - 44
+     - 17
    * - ``ring_bmc``
      - ``ring``
      - smtbmc bitwuzla
      - 16
      - passes
-     - 42
+     - 17
+   * - ``own_ind``
+     - ``own``
+     - smtbmc bitwuzla (k-induction)
+     - unbounded (k = 8)
+     - passes
+     - 16
    * - ``banks_pdr``
      - ``banks``
      - abc pdr
      - unbounded
      - passes
-     - 31
+     - 11
 
-Every task passes, and together they take 3,563 CPU seconds. Packed longest
-first on two free cores, the busier core has about 1,796 CPU seconds to run
-(30 minutes), and on four cores about 905 seconds. ``make -j2 formal``
-therefore fits within the two-hour limit of a CI run on two cores, but not
-within the half hour that CI aims at for every check together.
+Every task passes, and together they take 1,171 CPU seconds. Packed longest
+first on two free cores, the busier core has about 591 CPU seconds to run
+(10 minutes), and on four cores about 298 seconds. The whole run took 12.5
+minutes of wall time, within the two-hour limit of a CI run on two cores and
+less than half of the half hour that CI aims at for every check together.
 
 The covers are split in two groups, so that the deep ones skip the early
 steps. ``reach_near`` and ``reach_near_ring1`` (``Covers`` 2) cover the events
@@ -378,17 +381,15 @@ steps 0 to 21 skipped (sby option ``skip 22``). The unsplit tasks ``reach``
 and ``reach_ring1`` (``Covers`` 0) check every cover in every step, which
 gives the first step of each event (see Depth). Their last steps, in which
 the solver shows that the deep events cannot yet occur, took most of their
-time, and ``make formal-reach_ring1`` took 856 CPU seconds against 680
+time, and ``make formal-reach_ring1`` took 299 CPU seconds against 201
 for its two halves. The unsplit tasks run in ``make formal-deep``, outside
-CI. ``make formal-reach_ring1``'s figure is the process time that sby
-reported in its summary, because the recipe that times the task was
-interrupted while sby went on to the end. ``make formal-reach`` took 429 CPU
-seconds, against 395 for its two halves.
+CI. ``make formal-reach`` took 138 CPU seconds, against 128 for its two
+halves.
 
 The cost of a bounded task is set by its last steps, each of which takes
 about two to two and a half times the one before it. In ``segs_bmc`` steps 13,
-14 and 15 took 107, 251 and 611 seconds of wall time on the loaded machine,
-more than half of the task. Other engines were tried on ``ring_bmc`` and
+14 and 15 took 14, 26 and 50 seconds of wall time in the run above, more than
+half of the task. Other engines were tried on ``ring_bmc`` and
 ``words_bmc`` with only the engine changed. On ``ring_bmc`` abc bmc3 and
 smtbmc with yices took a quarter and a sixth less CPU time than bitwuzla, and
 smtbmc ``--nopresat`` the same, while ``--syn`` and btormc were slower. On
@@ -491,23 +492,23 @@ off only.
      - Step, ring off
      - Step, one-bank ring
    * - tracked word read back
-     - 7
-     - 7
+     - 8
+     - 8
    * - reader leaves the fixed segment for a detour
      - 9
      - 8
-   * - word written again after it was read
-     - 9
-     - 9
    * - pool word read
      - 10
      - 9
+   * - word written again after it was read
+     - 11
+     - 11
    * - second tracked header read after the first
-     - 10
-     - 10
+     - 11
+     - 11
    * - write waiting 7 cycles (with ``GrantBound`` 8)
-     - 11
-     - 11
+     - 12
+     - 12
    * - idle-queue return
      - 13
      - 13
@@ -607,23 +608,23 @@ first failing assertion of each row.
    * - ``frontier_ignores_writer``
      - ``words_bmc``
      - ``mtm_reserve``: the frontier is the reservation pointer, ignoring outstanding writes
-     - fails, ``ReadWrittenWord`` in step 3
+     - fails, ``ReadWrittenWord`` in step 4
    * - ``sched_order_reversed``
      - ``order_bmc``
      - ``mtm_reserve_sched``: same-cycle scheduled reservations placed in descending port order
-     - fails, ``SecondAfterFirst`` in step 4
+     - fails, ``SecondAfterFirst`` in step 6
    * - ``write_beside_read``
      - ``banks_pdr``
      - ``mtm_reserve_arb``: a write granted on a bank that is being read
-     - fails, ``NoWriteOnReadBank`` in step 5
+     - fails, ``NoWriteOnReadBank`` in step 6
    * - ``both_writers_lose``
      - ``grant_bmc``
      - ``mtm_reserve_arb``: both colliding writes lose, whatever their age
-     - fails, ``GrantInBound`` in step 20
+     - fails, ``GrantInBound`` in step 21
    * - ``read_wrong_row``
      - ``value_bmc``
      - ``mtm_bankarray``: a read addresses the write row
-     - fails, ``TrackedValue`` in step 8
+     - fails, ``TrackedValue`` in step 9
    * - ``detour_leave_late``
      - ``words_bmc``
      - ``mtm_reserve_be``: a detour record's leave point one word late
@@ -643,7 +644,7 @@ first failing assertion of each row.
    * - ``seg_highest_free``
      - ``banks_pdr``
      - ``mtm_pool``: the highest free segment offered
-     - fails, ``GrantLowestSegment`` in step 6
+     - fails, ``GrantLowestSegment`` in step 8
    * - ``detour_wrong_seg``
      - ``segs_bmc``
      - ``mtm_reserve_be``: a detour writes to the other segment than the one granted
@@ -684,22 +685,25 @@ first failing assertion of each row.
      - ``segs_bmc_ring1``
      - the same fault, against the segment rules of the one-bank ring
      - fails, ``RoomBound`` in step 12
+   * - ``sched_answer_early``
+     - ``words_bmc``
+     - ``mtm_reserve_sched``: the scheduled answer given in the cycle after the request
+     - fails, ``SchedAnswerInTime`` in step 3
 
-The rows were run on the tree of commit 0393e06 (the ring version before
-lending), with ``dv/formal/run_faults.py`` by name. Lending then changed the
-free-segment search of ``mtm_pool``, so the rows ``seg_offered_held``,
-``seg_highest_free`` and ``ring_seg_granted`` now name the new line. The first
-two change it as before, and ``ring_seg_granted`` now lets a claimed segment
-be granted while a descriptor is in use. The three rows were run again on
-commit edf4ec9, with the lending RTL: ``seg_offered_held`` fails with
-``GrantFreeSegment`` in step 11, ``seg_highest_free`` with
-``GrantLowestSegment`` in step 6 and ``ring_seg_granted`` with
-``GrantOutsideRing`` in step 11.
+The rows were run on this version, all but ``sched_answer_early`` in one run
+of ``make formal-faults`` (386 CPU seconds) and that row by name with
+``dv/formal/run_faults.py``. Because scheduled frames are written a cycle
+later, the rows that need a scheduled frame fail one or two steps later than
+on the version before, and ``seg_highest_free`` fails in step 8 instead of 6.
+``ring_freed_unread`` plants its fault in the line of ``mtm_pool`` that frees
+the oldest ring frame, which tests ``ring_holds`` where it once tested the
+descriptors in use. ``sched_answer_early`` gives the scheduled answer in the
+cycle in which the reserve decides, and ``SchedAnswerInTime`` catches it.
 
 The fault ``fixed_without_room`` lets a frame into the fixed segment without
 room, which matters only when the fixed segment lacks room and the queue
 cannot detour. With the ring off no rule of ``words_bmc`` is broken within
-depth 11, as before. With the one-bank ring a single segment serves detours,
+depth 12. With the one-bank ring a single segment serves detours,
 and ``RoomBound`` of ``segs_bmc_ring1`` fails in step 12, when a queue is
 given more words than its fixed segment and its held segments hold, so the
 row ``fixed_without_room_ring1`` catches it. ``desc_bit_kept`` and

@@ -1,9 +1,8 @@
 FORMAL_DIR ?= $(abspath $(BUILD_DIR))/formal
 # every task in both configurations, in the order of their measured CPU time, the longest first
-FORMAL_TASKS := reach_far_ring1 segs_bmc segs_bmc_ring1 reach_far words_bmc_ring1 words_bmc \
-  grant_bmc_ring1 grant_bmc reach_near_ring1 value_bmc_ring1 ring_bmc_ring1 value_bmc \
-  order_bmc_ring1 banks_pdr_ring1 own_ind_ring1 reach_near order_bmc lend_ring1 own_ind ring_bmc \
-  banks_pdr
+FORMAL_TASKS := words_bmc_ring1 reach_far_ring1 reach_far segs_bmc words_bmc segs_bmc_ring1 \
+  value_bmc_ring1 reach_near_ring1 grant_bmc_ring1 value_bmc ring_bmc_ring1 grant_bmc reach_near \
+  order_bmc_ring1 banks_pdr_ring1 order_bmc own_ind_ring1 ring_bmc lend_ring1 own_ind banks_pdr
 # outside CI: the words, value, order and segment rules to depth 24, through a continuation and a
 # return, and the covers without skipped steps, which give the first step of each event
 FORMAL_DEEP := words_deep words_deep_ring1 value_deep value_deep_ring1 order_deep \
