@@ -143,10 +143,10 @@ version it comes from.
 | line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms (version before the one-bank segments); the whole suite not yet counted | `make coverage` |
 | control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered (RTL before the one-bank segments) | `make netlist-test` |
 | planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84). The four rows of the scheduled reservation, moved to the lines of the greedy room check, each fire their own property (commit 7081378) | `make checker-faults` |
-| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | +0.677 ns, no negative slack, from an ingress's scheduled request register through the three group steps of `mtm_reserve_sched` to `u_reserve/next_q`; +0.856 ns from `u_reserve/dest_q` into the egress reader; every unit's own register-to-register paths inside the period; 1,063,452 cells, 35.51 mm2 (commit a08c2f2) | `make synth` |
+| setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | +1.565 ns, no negative slack, from `u_reserve/active_q` through the write frontier into the start check of an egress; the scheduled reservation's own paths +2.723 ns (`rsv_ptr_o` to `end_q`); every unit's own register-to-register paths inside the period; 1,066,387 cells, 35.83 mm2 (commit 32ed40c, the RTL of this version) | `make synth` |
 | release of the synchronized reset, large build before placement, slow / fast corner | no negative slack | recovery +13.178 / +14.590 ns, removal +1.214 / +0.506 ns, to `s_axis_tready_o` +8.144 / +8.850 ns (maximum) and +0.803 / +0.226 ns (minimum), at all 87,588 reset pins through a buffer tree built for the timing run (commit 7081378) | `make synth` |
 | mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,804 cells, 164,368 um2 (die 629 x 629 um), 47.7% utilization, 7,788 of 7,788 nets routed, 0 DRC violations, setup +2.417 ns and hold +0.367 ns slow, setup +6.592 ns and hold +0.139 ns fast, `rst_ni` recovery +5.749 / +7.959 ns and removal +0.823 / +0.361 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_gate_timebase` |
-| mtm_ingress laid out alone, large build | every net routed, no DRC violation, no negative slack | 6,824 cells and 3 macros, 564,391 um2 (die 1,203 x 1,203 um), 42.0% utilization, 7,705 of 7,705 nets routed, 0 DRC violations, setup +1.248 ns and hold +0.180 ns slow, setup +2.347 ns and hold +0.118 ns fast, the worst setup path being `rst_ni` to `s_tready_o`; `rst_ni` recovery +4.375 / +7.484 ns and removal +1.107 / +0.439 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_ingress` |
+| mtm_ingress laid out alone, large build | every net routed, no DRC violation, no negative slack | second attempt (`try2`: 30% utilization, density 0.50): 7,428 cells and 3 macros, 574,261 um2 (die 1,391 x 1,391 um), 31.6% utilization, 8,239 of 8,239 nets routed, 0 DRC violations, setup +1.722 ns and hold +0.198 ns slow, setup +2.536 ns and hold +0.113 ns fast, the worst setup path being `rst_ni` to `s_tready_o`; `rst_ni` recovery +5.303 / +7.811 ns and removal +0.959 / +0.413 ns slow / fast (the RTL of this version). The first attempt with the default settings stopped in global routing with 691 overflows | `make pnr UNIT=mtm_ingress FLOW_VARIANT=try2` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error (earlier version) | `make model` |
 | `.ci/run` on a fresh clone with an empty HOME | about half an hour | 68 minutes on 8 cores shared with a layout run for its first minutes (commit fddd590): the test runner with all 50 mutants 4,029 s wall and 21,563 CPU seconds, 146 passed, 0 failed; mutants 47 killed, 3 equivalent; `make formal` 21 tasks pass, 4,465 CPU seconds | `.ci/run` |
 
@@ -185,26 +185,31 @@ version it comes from.
   design review finding 45 showed that it breaks the latency with a MAC that
   takes each beat when its first byte goes on the line. The latency test with
   such a MAC has not been written.
-- The large build meets 64 MHz before placement with +0.677 ns of worst
-  slack (`make synth`, commit a08c2f2), below the 3.125 ns margin that the
-  summary asks for. The worst paths are the same-cycle check of scheduled
-  requests in `mtm_reserve_sched` (+0.677 ns from an ingress's request
-  register) and the reserve's destination into the egress reader (+0.856
-  ns). Timed alone against the port budgets, every egress instance misses
-  its input budget by up to 2.775 ns (`sched_rsv_ptr_i` through the put-back
-  decision), and `mtm_reserve` misses its input budget by 5.252 ns
-  (`sched_rsv_req_i`) and its input-to-output budget by 4.665 ns
-  (`pool_held_i`). abc maps each unit for 70% of the period
-  (`SYN_MAP_PS`); with the whole period as its target the same RTL gives
-  -1.469 ns.
+- The large build meets 64 MHz before placement with +1.565 ns of worst
+  slack (`make synth`, commit 32ed40c), below the 3.125 ns margin that the
+  summary asks for. The worst path runs from the reserve's context flags
+  through the write frontier into the start check of an egress. Timed alone
+  against the port budgets, every egress instance misses its input budget by
+  up to 2.775 ns (`sched_rsv_ptr_i` through the put-back decision), and
+  `mtm_reserve` misses its input budget by 1.562 ns and its input-to-output
+  budget by 4.568 ns, both from `pool_held_i` through the best-effort
+  reservation. The input figure misses the 1.462 ns that the reserve had
+  before the same-cycle scheduled fit by 0.100 ns, on best-effort logic that
+  is not changed. The same logic mapped together with other versions of the
+  reserve gave between 1.344 and 1.771 ns. abc maps each unit for 70% of the
+  period (`SYN_MAP_PS`).
+- No test reads a counter around a refused scheduled frame (its count cycle
+  is R + 2) or sweeps a best-effort query around the reservation cycle of a
+  scheduled frame (design review findings 61 and 62).
 - The buffer tree on the synchronized reset in `make synth` exists only in
   the timing run, with ideal wires and `sg13g2_buf_4` cells of at most 8
   loads. The tree that the flow builds in a unit layout is slower (about
   5.2 ns to the far flops of `mtm_ingress` against 0.4 ns), and the tree
   across the whole build is laid out nowhere.
 - `make pnr` has closed two units, mtm_gate_timebase and mtm_ingress, both
-  with the synchronized reset timed (mtm_ingress again on this version, with
-  the same figures). The run of mtm_egress on this version's egress was
+  with the synchronized reset timed (mtm_ingress on this version's RTL at its
+  second attempt, `FLOW_VARIANT=try2`, after the first stopped in global
+  routing). The run of mtm_egress on this version's egress was
   stopped in detailed routing with 9,792 violations after the third
   iteration; at the end of global routing it had -0.087 ns of setup slack
   (`doc/layout.rst`). mtm_gate (with the registered `tx_start_i`),
