@@ -899,7 +899,13 @@ CHECKER_PARALLEL=2``, on the version with the multicast ring and lent ring
 segments, which passed. The rows from ``lent_ring_write`` on were run on
 commit 0186b84 with ``CHECKER_FAULTS`` naming them, and two of them are not
 caught by their own assertion. An earlier run of the same rows on commit 496de4c gave
-the same cycles. Cycles count from time zero, reset
+the same cycles. The six rows of the scheduled reservation and its writes
+(``same_cycle_overlap``, ``rewrite_at_next``, ``sched_in_be_bank``,
+``no_room_check``, ``rsv_ptr_short`` and ``rsv_ptr_back``) were run again on
+this version, in which the reserve registers the scheduled requests, with
+``CHECKER_FAULTS`` naming them, and the table gives that run.
+``same_cycle_overlap`` and ``no_room_check`` now plant the same faults in the
+decision stage, which takes the registered word sums and room limits. Cycles count from time zero, reset
 included. The unfaulted tests ``smoke.small``, ``review.small``,
 ``pool_threshold.small``, ``pool_room.small``, ``pool_release.small``,
 ``pool_idle.small``, ``ring_order.small``, ``ring_desc.small``,
@@ -947,35 +953,35 @@ fires on commit 0186b84, where ``ring_lend.small`` passes.
      - ``review.small``
      - fires at cycle 20333
    * - ``WriteOnFreeWord``
-     - ``same_cycle_overlap``, ``mtm_reserve_sched``: same-cycle reservations
-       all placed at the reservation position
+     - ``same_cycle_overlap``, ``mtm_reserve_sched``: the end of each
+       same-cycle reservation computed from its own words alone
      - ``review.small``
-     - fires at cycle 20333
+     - fires at cycle 31361, ``GrantInBound`` printed first
    * - ``RewriteOnHeldHeader``
      - ``rewrite_at_next``, ``mtm_reserve``: a rewrite goes to the next word
        instead of the header
      - ``smoke.small``
-     - fires at cycle 457
+     - fires at cycle 459
    * - ``WriteOwnClassBank``
      - ``sched_in_be_bank``, ``mtm_reserve``: a scheduled word placed in the
        best-effort queue of its destination
      - ``smoke.small``
-     - fires at cycle 243
+     - fires at cycle 244
    * - ``RoomBound``
      - ``no_room_check``, ``mtm_reserve_sched``: scheduled reservations
        accepted without room
      - ``review.small``
-     - fires at cycle 25671
+     - fires at cycle 25724
    * - ``FrontierBehindRsvPtr``
      - ``rsv_ptr_short``, ``mtm_reserve_sched``: the reservation position
        advanced one word short
      - ``smoke.small``
-     - fires at cycle 458
+     - fires at cycle 460
    * - ``RsvPtrForward``
      - ``rsv_ptr_back``, ``mtm_reserve_sched``: an idle scheduled queue's
        reservation position falls back to its release position
      - ``smoke.small``
-     - fires at cycle 244
+     - fires at cycle 245
    * - ``ReleaseForward``
      - ``release_behind_header``, ``mtm_egress_reader``: the release position
        one word behind the header
