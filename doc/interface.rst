@@ -422,16 +422,17 @@ writer. Scheduled frames pass through a 512-word cut-through FIFO and are
 reserved in the cycle after their first beat. The reserve decides the
 scheduled reservations of cycle R in cycle R + 1, from the requests and
 release positions of cycle R and the reservation positions after every frame
-reserved before R, and places the accepted frames at the end of R + 1. The first write
-of a frame reserved in R therefore issues in R + 2 at the earliest. A port
-writes one scheduled frame at a time. A scheduled frame whose first beat arrives while the port's previous
-scheduled frame is still being written waits in the FIFO and is reserved in the
-cycle after the previous frame's final header is written. One frame can wait
-this way, and a scheduled frame that arrives while one waits is dropped and
-counted (sched_full). A scheduled frame received at line rate whose first beat
-comes 10 or more cycles after the last beat of its port's previous scheduled
-frame, itself received at line rate, does not wait. It is reserved in c0 + 1
-while no other port writes a scheduled frame to the same queue.
+reserved before R, and places the accepted frames at the end of R + 1. The
+first write of a frame reserved in R therefore issues in R + 2 at the
+earliest. A port writes one scheduled frame at a time. A scheduled frame whose
+first beat arrives while the port's previous scheduled frame is still being
+written waits in the FIFO and is reserved in the cycle after the previous
+frame's final header is written. One frame can wait this way, and a scheduled
+frame that arrives while one waits is dropped and counted (sched_full). A
+scheduled frame received at line rate whose first beat comes 10 or more cycles
+after the last beat of its port's previous scheduled frame, itself received at
+line rate, does not wait. It is reserved in c0 + 1 while no other port writes
+a scheduled frame to the same queue.
 
 The staging RAM holds 1024 words and at most 64 frames. A best-effort frame
 that finds either limit reached while it arrives is dropped whole at its last
@@ -727,9 +728,9 @@ first beat in cycle c + 2, where c is the first cycle whose query is answered
 with a fit, so a frame starts in the first cycle of a window in which it fits.
 A best-effort frame whose first beat is presented in cycle s goes before every
 scheduled frame that was not yet waiting with its gate open in cycle s - 2. A
-scheduled frame reserved in cycle R waits from cycle R + 2 on. A
-query presented in a cycle in which a scheduled frame waits with its gate open
-is void.
+scheduled frame reserved in cycle R waits from cycle R + 2 on. A query
+presented in a cycle in which a scheduled frame waits with its gate open is
+void.
 
 Best-effort reads from the pool
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
