@@ -6,8 +6,9 @@ Yosys and times it with OpenSTA at 64 MHz, setup at the slow corner
 (1.08 V, 125 C) and the release of the synchronized reset at the slow and
 the fast corner (1.32 V, -40 C for the cells, -55 C for the macros). Each
 bank is the kit's one-port 512 x 32 macro, and the other RAMs go to the
-nearest kit macros through the wrappers ``mtm_sram_sp`` and ``mtm_sram_2p``. The results are those of the whole large build, with
-every unit instance in place.
+nearest kit macros through the wrappers ``mtm_sram_sp`` and
+``mtm_sram_2p``. The results are those of the whole large build, with every
+unit instance in place.
 
 Flow
 ----
@@ -180,9 +181,9 @@ check.
 
 The tree exists in the timing run only, and the netlist that ``make synth``
 writes has none. The check therefore shows that a tree of real cells fits in
-the cycle at both corners, with the loads of the netlist. It does not cover the wire
-delay of a tree that spans the die, the tree that a layout builds (which
-follows placement and uses the cells that repair chooses), or clock skew
+the cycle at both corners, with the loads of the netlist. It does not cover
+the wire delay of a tree that spans the die, the tree that a layout builds
+(which follows placement and uses the cells that repair chooses), or clock skew
 between the synchronizer and a reset pin, which decides the removal check
 once the clock is propagated. No flow lays out the whole build. Each unit
 layout (``make pnr``) times its own reset tree with wires, from ``rst_ni``
@@ -218,13 +219,12 @@ There is no multicycle path, and no other exception.
 Results
 -------
 
-The figures of this section are from ``make synth`` on commit a08c2f2, run
-with ``SYN_JOBS=4``. Every distinct unit was mapped and none was taken from the
-cache. Synthesis took 2,143 s and OpenSTA 978 s on a shared machine, the
-longest unit runs being ``mtm_reserve`` (1,636 s) and ``mtm_bankarray``
-(1,474 s). Cells are standard cells without the macros, and the area includes
-the macros. The timing is before placement, with an ideal clock and no wire
-load, so it leaves out wires, clock skew and the buffering that placement adds.
+The figures of this section are from ``make synth`` on commit 32ed40c. Only
+``mtm_reserve`` was mapped, in 184 s, and every other unit netlist was taken
+from the cache. Synthesis took 348 s and OpenSTA 344 s on a shared machine.
+Cells are standard cells without the macros, and the area includes the macros.
+The timing is before placement, with an ideal clock and no wire load, so it
+leaves out wires, clock skew and the buffering that placement adds.
 
 Cells and area
 ~~~~~~~~~~~~~~
@@ -264,10 +264,10 @@ Cells and area
      - 132,810
    * - ``mtm_ingress``
      - 16
-     - 59,184
+     - 63,088
      - 48
      - 7,444,905
-     - 8,567,792
+     - 8,668,606
    * - ``mtm_pool``
      - 1
      - 60,319
@@ -282,10 +282,10 @@ Cells and area
      - 1,244,134
    * - ``mtm_reserve``
      - 1
-     - 160,958
+     - 159,989
      - 0
      - 0
-     - 2,177,455
+     - 2,398,187
    * - ``mtm_reset_sync``
      - 1
      - 3
@@ -300,10 +300,10 @@ Cells and area
      - 0
    * - total
      -
-     - 1,063,452
+     - 1,066,387
      - 225
      - 20,325,504
-     - 35,506,004
+     - 35,827,551
 
 .. list-table:: Cells and area by module (``make synth``)
    :header-rows: 1
@@ -386,18 +386,18 @@ Cells and area
    * - ``mtm_ingress``
      - ``mtm_ingress``
      - 16
-     - 23,984
-     - 514,155
+     - 25,312
+     - 562,018
    * - ``mtm_ingress``
      - ``mtm_ingress_ctfifo``
      - 16
-     - 11,920
-     - 2,609,696
+     - 14,384
+     - 2,661,544
    * - ``mtm_ingress``
      - ``mtm_ingress_staging``
      - 16
-     - 23,280
-     - 5,443,941
+     - 23,392
+     - 5,445,044
    * - ``mtm_pool``
      - ``mtm_pool``
      - 1
@@ -411,8 +411,8 @@ Cells and area
    * - ``mtm_reserve``
      - ``mtm_reserve``
      - 1
-     - 24,161
-     - 473,616
+     - 24,033
+     - 472,491
    * - ``mtm_reserve``
      - ``mtm_reserve_age``
      - 1
@@ -421,23 +421,23 @@ Cells and area
    * - ``mtm_reserve``
      - ``mtm_reserve_arb``
      - 1
-     - 8,922
-     - 138,693
+     - 8,998
+     - 139,268
    * - ``mtm_reserve``
      - ``mtm_reserve_be``
      - 1
-     - 42,072
-     - 610,046
+     - 34,927
+     - 615,302
    * - ``mtm_reserve``
      - ``mtm_reserve_frontier``
      - 1
-     - 29,261
-     - 298,383
+     - 36,304
+     - 398,002
    * - ``mtm_reserve``
      - ``mtm_reserve_sched``
      - 1
-     - 49,232
-     - 509,604
+     - 48,417
+     - 626,011
    * - ``mtm_reset_sync``
      - ``mtm_reset_sync``
      - 1
@@ -496,17 +496,19 @@ Setup and recovery
    * - Total negative slack, slow and fast corner
      - 0.000
    * - Worst slack, slow and fast corner
-     - 0.677
+     - 1.565
    * - Worst slack between registers, slow corner
-     - 0.677
+     - 1.565
 
-The ten worst paths start at the scheduled request register of one ingress
-(``g_ingress[1].u_ingress/sched_rsv_req_o[9]_reg``) and end at the queue
-pointers ``next_q`` and ``base_q`` of ``mtm_reserve``, with 0.677 ns to
-0.821 ns of slack in 60 or 61 levels. Of the 61 levels of the worst path, 59
-lie in ``mtm_reserve_sched``. The worst path that ends in another unit runs
-from the reserve's destination register through the frontier logic into the
-start check of an egress (Frontier path), with 0.856 ns.
+The ten worst paths start at the active flag of the scheduled context of
+ingress port 0 (``u_reserve/active_q[16]_reg``) and end in the reader of
+``g_egress[3]`` or ``g_egress[10]``, at ``be_idle_o_reg`` or a run register
+``data_run_o``, with 1.565 ns to 1.871 ns of slack in 57 to 61 levels. They
+cross the frontier logic into the start check of the egress (Frontier path).
+Of the 57 levels of the worst path, 12 lie in ``mtm_reserve_frontier`` and 45
+in the egress. The worst path inside the reserve is the scheduled decision,
+from the reservation positions through ``mtm_reserve_sched`` to the end
+position of a new context, with 2.723 ns.
 
 .. list-table:: Worst path into each unit (``make synth``)
    :header-rows: 1
@@ -517,20 +519,20 @@ start check of an egress (Frontier path), with 0.856 ns.
      - From unit
      - Startpoint
      - Endpoint
-   * - ``mtm_reserve``
-     - 0.677
-     - 61
-     - ``mtm_ingress``
-     - ``g_ingress[1].u_ingress/sched_rsv_req_o[9]_reg``
-     - ``u_reserve/next_q[540]_reg``
    * - ``mtm_egress``
-     - 0.856
-     - 59
+     - 1.565
+     - 57
      - ``mtm_reserve``
-     - ``u_reserve/dest_q[115]_reg``
-     - ``g_egress[10].u_egress/u_reader/be_idle_o_reg``
+     - ``u_reserve/active_q[16]_reg``
+     - ``g_egress[3].u_egress/u_reader/be_idle_o_reg``
+   * - ``mtm_reserve``
+     - 2.431
+     - 51
+     - ``mtm_pool``
+     - ``u_pool/owned_q[1]_reg``
+     - ``u_reserve/be_word_q[246]_reg``
    * - ``mtm_pool``
-     - 2.631
+     - 2.731
      - 57
      - ``mtm_pool``
      - ``u_pool/owned_q[1]_reg``
@@ -542,11 +544,11 @@ start check of an egress (Frontier path), with 0.856 ns.
      - ``g_gate[9].u_gate/u_store/g_list[0].u_list.g_kit_64x32.u_macro``
      - ``g_gate[9].u_gate/u_check/info_o[9]_reg``
    * - ``mtm_ingress``
-     - 3.257
+     - 3.577
      - 13
      - ports
      - ``s_axis_tuser_i[17]``
-     - ``g_ingress[0].u_ingress/sched_rsv_req_o[8]_reg``
+     - ``g_ingress[0].u_ingress/wait_first_q[17]_reg``
    * - ``mtm_regs``
      - 3.822
      - 16
@@ -560,11 +562,11 @@ start check of an egress (Frontier path), with 0.856 ns.
      - ``time_ns_i[8]``
      - ``u_gate_timebase/in_high_next_q[55]_reg``
    * - ``mtm_bankarray``
-     - 6.048
-     - 29
+     - 5.870
+     - 31
      - ``mtm_ingress``
-     - ``g_ingress[10].u_ingress/sched_req_q[35]_reg``
-     - ``u_bankarray/g_bank[116].u_sram.g_kit.u_macro``
+     - ``g_ingress[7].u_ingress/sched_req_q[35]_reg``
+     - ``u_bankarray/g_bank[14].u_sram.g_kit.u_macro``
    * - outputs
      - 8.144
      - 5
@@ -587,30 +589,12 @@ start check of an egress (Frontier path), with 0.856 ns.
      - Levels
      - Startpoint
      - Endpoint
-   * - ``mtm_ingress``
-     - ``mtm_reserve``
-     - 0.677
-     - 61
-     - ``g_ingress[1].u_ingress/sched_rsv_req_o[9]_reg``
-     - ``u_reserve/next_q[540]_reg``
    * - ``mtm_reserve``
      - ``mtm_egress``
-     - 0.856
-     - 59
-     - ``u_reserve/dest_q[115]_reg``
-     - ``g_egress[10].u_egress/u_reader/be_idle_o_reg``
-   * - ``mtm_reserve``
-     - ``mtm_reserve``
-     - 0.983
-     - 58
-     - ``u_reserve/rsv_ptr_o[397]_reg``
-     - ``u_reserve/next_q[540]_reg``
-   * - ``mtm_egress``
-     - ``mtm_reserve``
-     - 1.232
-     - 58
-     - ``g_egress[6].u_egress/u_reader/sched_release_o[6]_reg``
-     - ``u_reserve/next_q[540]_reg``
+     - 1.565
+     - 57
+     - ``u_reserve/active_q[16]_reg``
+     - ``g_egress[3].u_egress/u_reader/be_idle_o_reg``
    * - ports
      - ``mtm_egress``
      - 2.096
@@ -624,17 +608,23 @@ start check of an egress (Frontier path), with 0.856 ns.
      - ``g_egress[3].u_egress/u_reader/desc_rd_q_reg``
      - ``g_egress[3].u_egress/u_reader/be_idle_o_reg``
    * - ``mtm_pool``
+     - ``mtm_reserve``
+     - 2.431
+     - 51
+     - ``u_pool/owned_q[1]_reg``
+     - ``u_reserve/be_word_q[246]_reg``
+   * - ``mtm_reserve``
+     - ``mtm_reserve``
+     - 2.723
+     - 54
+     - ``u_reserve/rsv_ptr_o[410]_reg``
+     - ``u_reserve/end_q[527]_reg``
+   * - ``mtm_pool``
      - ``mtm_pool``
-     - 2.631
+     - 2.731
      - 57
      - ``u_pool/owned_q[1]_reg``
      - ``u_pool/link_o[312]_reg``
-   * - ``mtm_pool``
-     - ``mtm_reserve``
-     - 2.677
-     - 52
-     - ``u_pool/owned_q[1]_reg``
-     - ``u_reserve/be_word_q[110]_reg``
    * - ``mtm_gate``
      - ``mtm_gate``
      - 3.238
@@ -643,19 +633,31 @@ start check of an egress (Frontier path), with 0.856 ns.
      - ``g_gate[9].u_gate/u_check/info_o[9]_reg``
    * - ports
      - ``mtm_ingress``
-     - 3.257
+     - 3.577
      - 13
      - ``s_axis_tuser_i[17]``
-     - ``g_ingress[0].u_ingress/sched_rsv_req_o[8]_reg``
+     - ``g_ingress[0].u_ingress/wait_first_q[17]_reg``
+   * - ``mtm_bankarray``
+     - ``mtm_egress``
+     - 3.634
+     - 44
+     - ``u_bankarray/rd_data_o[130]_reg``
+     - ``g_egress[4].u_egress/u_reader/u_runs/data_run_o[4]_reg``
+   * - ports
+     - ``mtm_regs``
+     - 3.822
+     - 16
+     - ``paddr_i[10]``
+     - ``u_regs/g_port[3].g_ing[9].u_counter.count_o[21]_reg``
 
 Release of the synchronized reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The buffer tree of the timing run reached 87,588 reset pins, every one with a
-recovery and a removal check, through 12,880 ``sg13g2_buf_4``, at most 11 of
-them on a path (to a flop of ``u_reserve/u_be``). The worst removal path ends
-at a frontier register of ``g_egress[0]`` after 4 buffers. Every output path
-of the reset ends at an ``s_axis_tready_o`` bit.
+The buffer tree of the timing run reached 91,750 reset pins, every one with a
+recovery and a removal check, through 13,480 ``sg13g2_buf_4``. The worst
+recovery path ends at a flop of ``u_reserve/u_be`` after 11 buffers, and the
+worst removal path at a frontier register of ``g_egress[0]`` after 4. Every
+output path of the reset ends at an ``s_axis_tready_o`` bit.
 
 .. list-table:: Release of the synchronized reset, slack in ns (``make synth``)
    :header-rows: 1
@@ -666,12 +668,12 @@ of the reset ends at an ``s_axis_tready_o`` bit.
      - To ``s_axis_tready_o``, maximum
      - To ``s_axis_tready_o``, minimum
    * - slow
-     - 13.178
+     - 13.169
      - 1.214
      - 8.144
      - 0.803
    * - fast
-     - 14.590
+     - 14.586
      - 0.506
      - 8.850
      - 0.226
@@ -740,13 +742,13 @@ at both corners. Only ``mtm_ingress`` has a path from ``rst_ni`` to an output
    * - ``mtm_ingress``
      - slow
      - 8.247
-     - 0.636
+     - 0.643
      - 2.618
      - 0.312
    * - ``mtm_ingress``
      - fast
      - 8.900
-     - 0.318
+     - 0.321
      - 2.909
      - 0.074
    * - ``mtm_pool``
@@ -775,14 +777,14 @@ at both corners. Only ``mtm_ingress`` has a path from ``rst_ni`` to an output
      - none
    * - ``mtm_reserve``
      - slow
-     - 7.643
-     - 0.923
+     - 7.635
+     - 0.929
      - none
      - none
    * - ``mtm_reserve``
      - fast
-     - 8.646
-     - 0.440
+     - 8.642
+     - 0.442
      - none
      - none
 
@@ -878,11 +880,11 @@ its ``rst_ni`` is not timed.
      - ``tb_o[465]``
    * - ``mtm_ingress``
      - input to register
-     - 3.257
+     - 3.577
      - 13
      - ``g_ingress[0].u_ingress``
      - ``s_tuser_i[17]``
-     - ``sched_rsv_req_o[8]_reg``
+     - ``wait_first_q[17]_reg``
    * - ``mtm_ingress``
      - register to output
      - 7.999
@@ -934,24 +936,24 @@ its ``rst_ni`` is not timed.
      - ``gate_req_o[49]``
    * - ``mtm_reserve``
      - input to register
-     - -5.252
-     - 61
+     - -1.562
+     - 49
      - ``u_reserve``
-     - ``sched_rsv_req_i[24]``
-     - ``next_q[540]_reg``
+     - ``pool_held_i[22]``
+     - ``be_word_q[246]_reg``
    * - ``mtm_reserve``
      - register to output
-     - 1.940
-     - 33
+     - 1.450
+     - 32
      - ``u_reserve``
-     - ``u_be/commit_dest_o[0]_reg``
+     - ``u_be/commit_dest_o[2]_reg``
      - ``pool_link_o[6]``
    * - ``mtm_reserve``
      - input to output
-     - -4.665
-     - 33
+     - -4.568
+     - 35
      - ``u_reserve``
-     - ``pool_held_i[99]``
+     - ``pool_held_i[22]``
      - ``pool_link_o[6]``
    * - ``mtm_reset_sync``
      - register to output
@@ -974,42 +976,117 @@ slack at either corner, and every reset check passes.
      - Result
      - Path
    * - Worst slack of the whole build at least 3.125 ns
-     - 0.677 ns
-     - ``g_ingress[1].u_ingress/sched_rsv_req_o[9]_reg`` to
-       ``u_reserve/next_q[540]_reg``
+     - 1.565 ns
+     - ``u_reserve/active_q[16]_reg`` to
+       ``g_egress[3].u_egress/u_reader/be_idle_o_reg``
    * - ``mtm_egress`` alone, input to register
      - exceeded by 2.775 ns
      - ``g_egress[4]``, ``sched_rsv_ptr_i[5]`` to
        ``u_reader/u_runs/data_run_o[4]_reg``
    * - ``mtm_reserve`` alone, input to register
-     - exceeded by 5.252 ns
-     - ``sched_rsv_req_i[24]`` to ``next_q[540]_reg``
+     - exceeded by 1.562 ns
+     - ``pool_held_i[22]`` to ``be_word_q[246]_reg``
    * - ``mtm_reserve`` alone, input to output
-     - exceeded by 4.665 ns
-     - ``pool_held_i[99]`` to ``pool_link_o[6]``
+     - exceeded by 4.568 ns
+     - ``pool_held_i[22]`` to ``pool_link_o[6]``
 
 The worst slack of the whole build is positive but below the 20% of the period
-that ``make synth`` requires. It lies on the path from an ingress's scheduled
-request register through the scheduled reservation to a queue pointer.
+that ``make synth`` requires. It lies on the path from the active flag of a
+scheduled context in the reserve through the frontier logic into the start
+check of an egress (Frontier path).
 
 The egress misses its input budget in every one of its 16 instances, by
 0.682 ns to 2.775 ns, always on a path from ``sched_rsv_ptr_i`` (Egress port
 budgets). In the whole build this input comes from a register of the reserve
 (``rsv_ptr_o``), and no path from the reserve into an egress has less than
-0.856 ns.
+1.565 ns.
 
-The reserve misses its input budget on the path from a scheduled request
-through ``mtm_reserve_sched`` to a queue pointer, the path that is also the
-worst of the whole build. The request takes 14.4 ns inside the unit, against the
-9.375 ns, less setup, that the budget leaves. In the whole build the request
-comes straight from an ingress register and the path meets the clock with
-0.677 ns.
+The reserve misses its input budget on the path from ``pool_held_i`` through
+``mtm_reserve_be`` to the register that holds the bank and row of a port's
+next best-effort write (``be_word_q``), loaded when a best-effort frame is
+placed. The path takes 10.7 ns in 49 levels inside the unit, against the
+9.375 ns, less setup, that the budget leaves. In the whole build it starts at
+the pool's ``owned_q`` register and meets the clock with 2.431 ns.
 
 The reserve's through budget is missed by the path from ``pool_held_i``
-through ``mtm_reserve_be`` to ``pool_link_o``, which takes 7.8 ns in 33 levels
+through ``mtm_reserve_be`` to ``pool_link_o``, which takes 7.7 ns in 35 levels
 against the 3.125 ns that the budget allows. In the whole build it is part of
 the path from the pool's ``owned_q`` register through ``mtm_reserve_be`` back
-to the pool's ``link_o`` register, which has 2.631 ns.
+to the pool's ``link_o`` register, which has 2.731 ns.
+
+Timed with OpenSTA for each input port (``rst_ni`` aside) on the same netlist
+and constraints, the reserve misses a budget from the inputs below and meets
+both budgets from every other input.
+
+.. list-table:: Inputs of ``mtm_reserve`` alone that miss a budget
+   :header-rows: 1
+
+   * - Input
+     - Paths
+     - Slack (ns)
+     - Endpoint
+   * - ``pool_held_i``
+     - input to output
+     - -4.568
+     - ``pool_link_o[6]``
+   * - ``pool_cfg_i``
+     - input to output
+     - -4.342
+     - ``pool_link_o[6]``
+   * - ``wr_req_i``
+     - input to output
+     - -2.734
+     - ``wr_cmd_o[119]``
+   * - ``be_rsv_req_i``
+     - input to output
+     - -2.333
+     - ``be_rsv_ack_o[14]``
+   * - ``release_i``
+     - input to output
+     - -2.308
+     - ``ref_return_o[8]``
+   * - ``be_read_evt_i``
+     - input to output
+     - -2.095
+     - ``pool_link_o[6]``
+   * - ``rsv_hold_i``
+     - input to output
+     - -1.654
+     - ``be_rsv_ack_o[14]``
+   * - ``pool_held_i``
+     - input to register
+     - -1.562
+     - ``be_word_q[246]_reg``
+   * - ``pool_cfg_i``
+     - input to register
+     - -1.349
+     - ``be_word_q[246]_reg``
+   * - ``ring_room_i``
+     - input to output
+     - -0.935
+     - ``ref_return_o[8]``
+   * - ``egress_en_i``
+     - input to output
+     - -0.425
+     - ``ref_return_o[8]``
+   * - ``ring_size_i``
+     - input to output
+     - -0.029
+     - ``ref_return_o[8]``
+
+The scheduled requests are decided in the cycle after they reach the reserve.
+``mtm_reserve_sched`` registers the requests of cycle R with the context-free
+flags and the release positions of that cycle, and with everything that
+follows from the requests alone (the words of each pattern of accepted
+requests ahead of a port, and the limit of the queue position for each). In
+R + 1 the three port groups compare the reservation positions of R + 1, which
+include every frame reserved before R, with those limits, and the response
+reaches the ingress in R + 2 (interface specification, section Write path).
+The path from ``sched_rsv_req_i`` therefore ends at a limit register, with
+1.146 ns of slack against the input budget and 7.135 ns from an ingress
+register in the whole build. The decision has 2.723 ns, from the reservation
+positions to the end position of a new context
+(``u_reserve/rsv_ptr_o[410]_reg`` to ``u_reserve/end_q[527]_reg``).
 
 Frontier path
 -------------
@@ -1022,12 +1099,21 @@ those. The reserve's search for the oldest write and the reader's logic
 therefore lie in separate cycles, and the reader sees a write one cycle later,
 as the interface specification states in the section Write path.
 
+The search takes the queue of each entry and the pairs of entries that share a
+queue from registers (a one-hot destination for each context and an equality
+flag for each pair of contexts of one class), not from the destinations. A
+context takes a new destination only when it is created, which happens only
+while it is free or in its done cycle. Its registers are loaded in every such
+cycle from the destination offered for it, whether it is created or not, so
+the created flags, which come late from the reservation decisions, stay off
+the register inputs.
+
 The start check of a scheduled frame uses the frontier of its own cycle, as
-the specification requires. Its path leaves the reserve's destination
-register, crosses the frontier logic and the start check and ends in the
-reader, with 0.856 ns of slack in 59 levels in the whole build
-(``u_reserve/dest_q[115]_reg`` to
-``g_egress[10].u_egress/u_reader/be_idle_o_reg``).
+the specification requires. Its path leaves the active flag of a context in
+the reserve, crosses the frontier logic (12 levels, 3.3 ns) and the start
+check and ends in the reader. It is the worst path of the whole build, with
+1.565 ns of slack in 57 levels (``u_reserve/active_q[16]_reg`` to
+``g_egress[3].u_egress/u_reader/be_idle_o_reg``).
 
 Because the frontier and the head writer arrive equally late, an open header
 read behind the frontier always comes back while its frame is still the head
