@@ -1014,66 +1014,6 @@ against the 3.125 ns that the budget allows. In the whole build it is part of
 the path from the pool's ``owned_q`` register through ``mtm_reserve_be`` back
 to the pool's ``link_o`` register, which has 2.731 ns.
 
-Timed with OpenSTA for each input port (``rst_ni`` aside) on the same netlist
-and constraints, the reserve misses a budget from the inputs below and meets
-both budgets from every other input.
-
-.. list-table:: Inputs of ``mtm_reserve`` alone that miss a budget
-   :header-rows: 1
-
-   * - Input
-     - Paths
-     - Slack (ns)
-     - Endpoint
-   * - ``pool_held_i``
-     - input to output
-     - -4.568
-     - ``pool_link_o[6]``
-   * - ``pool_cfg_i``
-     - input to output
-     - -4.342
-     - ``pool_link_o[6]``
-   * - ``wr_req_i``
-     - input to output
-     - -2.734
-     - ``wr_cmd_o[119]``
-   * - ``be_rsv_req_i``
-     - input to output
-     - -2.333
-     - ``be_rsv_ack_o[14]``
-   * - ``release_i``
-     - input to output
-     - -2.308
-     - ``ref_return_o[8]``
-   * - ``be_read_evt_i``
-     - input to output
-     - -2.095
-     - ``pool_link_o[6]``
-   * - ``rsv_hold_i``
-     - input to output
-     - -1.654
-     - ``be_rsv_ack_o[14]``
-   * - ``pool_held_i``
-     - input to register
-     - -1.562
-     - ``be_word_q[246]_reg``
-   * - ``pool_cfg_i``
-     - input to register
-     - -1.349
-     - ``be_word_q[246]_reg``
-   * - ``ring_room_i``
-     - input to output
-     - -0.935
-     - ``ref_return_o[8]``
-   * - ``egress_en_i``
-     - input to output
-     - -0.425
-     - ``ref_return_o[8]``
-   * - ``ring_size_i``
-     - input to output
-     - -0.029
-     - ``ref_return_o[8]``
-
 The scheduled requests are decided in the cycle after they reach the reserve.
 ``mtm_reserve_sched`` registers the requests of cycle R with the context-free
 flags and the release positions of that cycle, and with everything that
@@ -1083,8 +1023,8 @@ R + 1 the three port groups compare the reservation positions of R + 1, which
 include every frame reserved before R, with those limits, and the response
 reaches the ingress in R + 2 (interface specification, section Write path).
 The path from ``sched_rsv_req_i`` therefore ends at a limit register, with
-1.146 ns of slack against the input budget and 7.135 ns from an ingress
-register in the whole build. The decision has 2.723 ns, from the reservation
+7.135 ns of slack from an ingress register in the whole build. The decision
+has 2.723 ns, from the reservation
 positions to the end position of a new context
 (``u_reserve/rsv_ptr_o[410]_reg`` to ``u_reserve/end_q[527]_reg``).
 
