@@ -1018,15 +1018,14 @@ The scheduled requests are decided in the cycle after they reach the reserve.
 ``mtm_reserve_sched`` registers the requests of cycle R with the context-free
 flags and the release positions of that cycle, and with everything that
 follows from the requests alone (the words of each pattern of accepted
-requests ahead of a port, and the limit of the queue position for each). In
-R + 1 the three port groups compare the reservation positions of R + 1, which
+requests ahead of a port, and the limit of the queue position for each). In R
++ 1 the three port groups compare the reservation positions of R + 1, which
 include every frame reserved before R, with those limits, and the response
 reaches the ingress in R + 2 (interface specification, section Write path).
 The path from ``sched_rsv_req_i`` therefore ends at a limit register, with
 7.135 ns of slack from an ingress register in the whole build. The decision
-has 2.723 ns, from the reservation
-positions to the end position of a new context
-(``u_reserve/rsv_ptr_o[410]_reg`` to ``u_reserve/end_q[527]_reg``).
+has 2.723 ns, from the reservation positions to the end position of a new
+context (``u_reserve/rsv_ptr_o[410]_reg`` to ``u_reserve/end_q[527]_reg``).
 
 Frontier path
 -------------
