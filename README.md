@@ -142,7 +142,7 @@ version it comes from.
 | buffer core proofs on the formal build, ring off and a one-bank ring | proved | 21 tasks pass, 1,307 CPU seconds (commit 7081378): bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 11, value 12, order 12, segment rules 16 (15 with the one-bank ring), ring rules 16, write granted within 17 cycles to depth 24, every cover reached | `make formal` |
 | line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms (version before the one-bank segments); the whole suite not yet counted | `make coverage` |
 | control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered (RTL before the one-bank segments) | `make netlist-test` |
-| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84). The six rows of the scheduled reservation and its pointers each fire their own property on the RTL of this version, same_cycle_overlap and no_room_check on the lines of the decision stage (make checker-faults with those six rows) | `make checker-faults` |
+| planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84). The six rows of the scheduled reservation and its pointers each fire their own property, same_cycle_overlap and no_room_check on the lines of the decision stage (commit ec4868b, those six rows) | `make checker-faults` |
 | setup slack of the large build at 64 MHz, slow corner (1.08 V, 125 C), before placement | at least 3.125 ns | +1.565 ns, no negative slack, from `u_reserve/active_q` through the write frontier into the start check of an egress; the scheduled reservation's own paths +2.723 ns (`rsv_ptr_o` to `end_q`); every unit's own register-to-register paths inside the period; 1,066,387 cells, 35.83 mm2 (commit 32ed40c, the RTL of this version) | `make synth` |
 | release of the synchronized reset, large build before placement, slow / fast corner | no negative slack | recovery +13.178 / +14.590 ns, removal +1.214 / +0.506 ns, to `s_axis_tready_o` +8.144 / +8.850 ns (maximum) and +0.803 / +0.226 ns (minimum), at all 87,588 reset pins through a buffer tree built for the timing run (commit 7081378) | `make synth` |
 | mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,804 cells, 164,368 um2 (die 629 x 629 um), 47.7% utilization, 7,788 of 7,788 nets routed, 0 DRC violations, setup +2.417 ns and hold +0.367 ns slow, setup +6.592 ns and hold +0.139 ns fast, `rst_ni` recovery +5.749 / +7.959 ns and removal +0.823 / +0.361 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_gate_timebase` |
