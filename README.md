@@ -138,8 +138,8 @@ version it comes from.
 | a scheduled writer ahead of line rate, MAC faster than line rate that holds one beat for two cycles | no errored mark, no underrun count | the 800-byte frame of `restart_lead` (beat 100 held two cycles) intact with its first beat 12 cycles after its first ingress beat and no mark, on both builds; `restart_lead_random`: 320 frames of 400 to 1,522 bytes from writers up to 4 cycles ahead of line rate and 320 frames behind MACs that drop tready at random, none marked, each as the model (small build 160 and 160) | `make test` (restart_lead, restart_lead_random and their .small rows) |
 | scheduled requests of one cycle to a nearly full queue | each placed when it fits the room left by the accepted earlier requests | four requests of one cycle with 260 words free: the first two and the fourth placed, the third dropped, as the model. Random rounds: 514 requests, 207 placed (45 after a drop in their cycle, 14 filling the room exactly) and 307 dropped, all as the model (small build 495, 225, 46, 18, 270) | `make test` (sched_fit, sched_fit_random and their .small rows) |
 | line-rate broadcast from one port, 200,000 cycles, ring at N and at N/2 | no loss, no underrun | 7,380 of 7,380 copies at N, 7,110 of 7,110 at N/2, no underrun (small build 3,297 and 3,479) (earlier version) | `make test` (ring_broadcast, ring_broadcast_half) |
-| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit (commit 7081378) | `make mutants` |
-| buffer core proofs on the formal build, ring off and a one-bank ring | proved | 21 tasks pass, 1,307 CPU seconds (commit 7081378): bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 11, value 12, order 12, segment rules 16 (15 with the one-bank ring), ring rules 16, write granted within 17 cycles to depth 24, every cover reached | `make formal` |
+| one-line RTL faults against the unit testbenches | every fault killed, at most two waived | 50 rows, none waived: 47 killed, m35 and m52 proved equivalent by sby, m31 proved equivalent by sby under the guard's own assertion LineBelowLimit (commit 10ad44f) | `make mutants` |
+| buffer core proofs on the formal build, ring off and a one-bank ring | proved | 21 tasks pass, 1,069 CPU seconds (commit 10ad44f): bank owner of a write (WriteOwnBank) unbounded by k-induction, the other bank rules unbounded (pdr), words 12, value 13, order 13, segment rules 16 (15 with the one-bank ring), ring rules 16, write granted within 17 cycles to depth 24, every cover reached | `make formal` |
 | line and branch coverage of the RTL, unit testbenches only | 90% | 98.7% of lines and 98.3% of branch arms (version before the one-bank segments); the whole suite not yet counted | `make coverage` |
 | control outputs after reset, synthesized small build, from X in Icarus | every bit known | every s_axis_tready, m_axis_tvalid, pready, pslverr and gate_status bit known in the 204 cycles after reset, an APB read answered (RTL before the one-bank segments) | `make netlist-test` |
 | planted faults that the bound checker must catch in top-level tests | every property fires | 26 rows of the first table, each by its own property (earlier version). Of the 15 ring and lending rows, 13 fire their own property, reads_doubled is caught by RingReadBeforeClear instead of ReadsApart and read_off_rotation is not caught (commit 0186b84). The six rows of the scheduled reservation and its pointers each fire their own property, same_cycle_overlap and no_room_check on the lines of the decision stage (commit ec4868b, those six rows) | `make checker-faults` |
@@ -148,7 +148,7 @@ version it comes from.
 | mtm_gate_timebase laid out alone, large build | every net routed, no DRC violation, no negative slack | 7,804 cells, 164,368 um2 (die 629 x 629 um), 47.7% utilization, 7,788 of 7,788 nets routed, 0 DRC violations, setup +2.417 ns and hold +0.367 ns slow, setup +6.592 ns and hold +0.139 ns fast, `rst_ni` recovery +5.749 / +7.959 ns and removal +0.823 / +0.361 ns slow / fast (commit e0ebe55, the RTL of this version) | `make pnr UNIT=mtm_gate_timebase` |
 | mtm_ingress laid out alone, large build | every net routed, no DRC violation, no negative slack | second attempt (`try2`: 30% utilization, density 0.50): 7,428 cells and 3 macros, 574,261 um2 (die 1,391 x 1,391 um), 31.6% utilization, 8,239 of 8,239 nets routed, 0 DRC violations, setup +1.722 ns and hold +0.198 ns slow, setup +2.536 ns and hold +0.113 ns fast, the worst setup path being `rst_ni` to `s_tready_o`; `rst_ni` recovery +5.303 / +7.811 ns and removal +0.959 / +0.413 ns slow / fast (the RTL of this version). The first attempt with the default settings stopped in global routing with 691 overflows | `make pnr UNIT=mtm_ingress FLOW_VARIANT=try2` |
 | Murphi protocol models | no error | buffer model 18,720, 1,500,928 and 632,064 states in three configurations, pipeline model 1,541,928 states, no error (earlier version) | `make model` |
-| `.ci/run` on a fresh clone with an empty HOME | about half an hour | 68 minutes on 8 cores shared with a layout run for its first minutes (commit fddd590): the test runner with all 50 mutants 4,029 s wall and 21,563 CPU seconds, 146 passed, 0 failed; mutants 47 killed, 3 equivalent; `make formal` 21 tasks pass, 4,465 CPU seconds | `.ci/run` |
+| `.ci/run` on a fresh clone with an empty HOME | about half an hour | 22 minutes on 8 cores (commit 10ad44f): the test runner with all 50 mutants 1,324 s wall and 8,139 CPU seconds, 146 passed, 0 failed; mutants 47 killed, 3 equivalent; `make formal` 21 tasks pass, 1,069 CPU seconds; about 9,300 CPU seconds in all | `.ci/run` |
 
 ## Known issues
 
@@ -157,12 +157,10 @@ version it comes from.
   arms and the 68 cover points of the test plan meet their bar (the unit
   testbenches alone reach 98.7% and 98.3% on the version before the one-bank
   segments, with 43 of the 68 points).
-- CI misses its half hour and has not been measured on 2 cores. The run
-  on 8 cores took 68 minutes, and its CPU seconds (test runner 21,563,
-  `make formal` 4,465) are well above the 8,002 and 1,307 of the previous
-  version's run, which was not shared with other work. Why the CPU seconds
-  grew has not been examined. At these figures `.ci/run` on 2 cores would
-  exceed the 120-minute limit.
+- CI has not been measured on 2 cores. Its run on 8 cores took 22 minutes
+  and about 9,300 CPU seconds, so 2 cores would need at least 78 minutes.
+  An earlier run of 68 minutes, on a machine shared with a layout run and
+  other builds, took 2.7 times the CPU seconds of the same tests.
 - The guard band no longer keeps F (design review finding 37 fixed). The
   top-level gate checker no longer carries a gate-time busy count between frames, and
   frames queued behind another are judged on the MAC's line records. On
