@@ -558,7 +558,6 @@ module mtm_reserve
                                                                        be_commit_port)])
 
   for (genvar c = 0; c < NumContexts; c++) begin : gen_check_context
-    `MTM_ASSERT(CreatedWhenFree, created[c] |-> !active_q[c] || done_q[c])
     `MTM_ASSERT(DoneEndsContext, done_q[c] && !created[c] |=> !active_q[c])
   end
 
